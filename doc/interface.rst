@@ -1,0 +1,636 @@
+Veronica-AE interface specification
+===================================
+
+Veronica-AE takes one 48-cell frame per bunch crossing from each of up to three sensor modules and sends one set of lane words per crossing.
+Each module is compressed by a quantized convolution and dense encoder, or reduced by a top-N or threshold selection.
+Everything runs on one clock (``i_clk``, 360 MHz) with nine cycles per crossing.
+This note gives what is seen at the ports and registers, exactly enough to build a reference model and a testbench from it.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - range
+     - default
+   * - ``N_MODULES``
+     - 1 to 3
+     - 3
+   * - ``N_LANES``
+     - 4 to 8
+     - 7
+
+Constants used below: ``REGION_ENTRIES`` = 256 threshold entries per module, 16 threshold descriptors per module, ``BX_MAX`` = 3563.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - core clock, every port is synchronous to its rising edge
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_bx_strobe``
+     - in
+     - 1
+     - one-cycle pulse every nine cycles, marks phase 0
+   * - ``i_bcr``
+     - in
+     - 1
+     - bunch-counter reset, one-cycle pulse
+   * - ``i_mod_valid``
+     - in
+     - ``N_MODULES``
+     - link word valid, one bit per module
+   * - ``i_mod_data``
+     - in
+     - ``N_MODULES`` x 64
+     - link word, module m in bits ``[64m+63:64m]``
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB3
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB byte address, bits 1:0 are ignored
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB write data
+   * - ``o_prdata``, ``o_pready``, ``o_pslverr``
+     - out
+     - 32, 1, 1
+     - APB3 response
+   * - ``o_lane_data``
+     - out
+     - ``N_LANES`` x 32
+     - lane n in bits ``[32n+31:32n]``
+   * - ``o_lane_strobe``
+     - out
+     - 1
+     - high in the first cycle of every crossing's lane words
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+
+Reset
+-----
+
+There is one clock domain and one reset.
+While ``i_rst_n`` is low, ``o_pready`` is low, link words are ignored, ``o_lane_data`` and ``o_lane_strobe`` are zero and ``o_irq`` is low.
+Every register, setting and counter returns to its reset value, both weight banks return to all-zero codewords, and all buffered frames and records are discarded.
+The first cycle with ``i_rst_n`` high is an ordinary cycle: an APB setup phase or a link word in that cycle is taken.
+After reset the timer is stopped until the first ``i_bx_strobe``.
+
+Crossing timer
+--------------
+
+The cycle in which the first ``i_bx_strobe`` after reset is high is phase 0 of crossing 0.
+From there the phase counts 0 to 8 and wraps, the crossing counter (16 bits, wrapping) increments at every phase 0, and the bunch counter (BX, 12 bits) increments at every phase 0 and wraps from 3563 to 0.
+Crossing 0 has BX 0.
+We call the first cycle of crossing c (its phase 0) the boundary of crossing c.
+
+A strobe is expected in the phase-0 cycle.
+A strobe in any other phase is a strobe error: it is counted, sets ``IRQ_STATUS.STROBE`` and does not move the phase.
+A missing strobe is not an error and the timer keeps running.
+When three consecutive strobes (with no phase-0 strobe among them) all arrive in the same wrong phase p, the timer relocks: the cycle of the third strobe becomes phase 0 of the next crossing (crossing counter and BX step by one as at any boundary), and the block flushes.
+A flush discards every frame in the delay lines, every record in the pipeline and in the fixed rings, and every queued threshold record.
+Each discarded threshold record counts as a truncation of its module and sets its truncated flag in the next crossing header.
+Until new records arrive, crossings carry the empty header described under Lanes.
+
+``i_bcr`` asserted in any cycle of crossing t makes the BX of crossing t + 1 + ``BCR_DELAY`` equal 0, and counting continues from there.
+Several BCRs may be in flight.
+Ages, deadlines and due crossings use the crossing counter and never BX, so a BCR changes no latency.
+
+Link frames
+-----------
+
+Each module sends six 64-bit words per frame, one word in each cycle with ``i_mod_valid`` high.
+Gaps (valid low) may fall anywhere.
+Taking the six words as one 384-bit vector F = {word0, word1, ..., word5}, with word0 in the top bits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits of F
+     - field
+   * - 383:368
+     - sync pattern ``16'hA5C3``
+   * - 367:356
+     - BX of the frame
+   * - 355:344
+     - reserved, ignored
+   * - 343:336
+     - CRC-8
+   * - 335 - 7i : 329 - 7i
+     - code of cell i (i = 0 to 47)
+
+The CRC is CRC-8 with polynomial ``0x07``, initial value 0, no reflection and no final XOR, computed MSB first over the 376 bits F[383:344] followed by F[335:0].
+
+Alignment
+~~~~~~~~~
+
+Each module has its own aligner with two states, searching and locked.
+While searching, every valid word whose bits 63:48 equal the sync pattern starts a candidate frame, and the next five valid words complete it.
+The candidate is good when its CRC matches.
+After a bad candidate the search resumes with the next valid word.
+``LOCK_COUNT`` consecutive good frames give lock.
+While locked, every six valid words form a frame, and the frame is bad when its sync pattern or its CRC is wrong.
+A bad frame while locked is discarded and counted as a CRC error.
+``UNLOCK_COUNT`` consecutive bad frames lose lock, count a lock loss and return to searching.
+A realign command (``CTRL.REALIGN``) drops lock at once, counts a lock loss and returns to searching.
+A lock or unlock count of 0 acts as 1.
+
+A frame belongs to the crossing in which its sixth word arrives.
+A good frame is stored only when the aligner is locked after it, so the frame that completes lock is stored.
+Frames arriving while the timer is stopped are not stored.
+
+Delay line and BX check
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each module keeps eight frame slots.
+Crossing c owns slot c mod 8: its valid bit is cleared at the boundary of c and set when a good frame is stored during c.
+If two good frames complete in one crossing, the later one is kept.
+Input crossing c of module m reads slot (c - 1 - ``DELAY``) mod 8, with ``DELAY`` from 0 to 6.
+With delay 0, the frame completing in crossing c - 1 is used by input crossing c.
+
+At the read, the frame BX is compared with the BX of crossing c.
+A mismatch masks the module for that crossing and counts one BX mismatch.
+``MISMATCH_COUNT`` consecutive mismatching crossings set the module's misaligned status, which clears at the next crossing whose slot is valid and whose BX matches.
+
+Module m is masked in input crossing c when its slot is not valid, its BX mismatches, or its mode is disabled.
+A masked module's cells are all zero, its fixed record is zero and flagged masked, and it produces no threshold record.
+
+Datapath
+--------
+
+Binding
+~~~~~~~
+
+The input-side settings, the latency L and the weight bank of input crossing c are those in force at the boundary of c, and they travel with the crossing through the whole pipeline.
+A crossing's fixed records leave in crossing c + L (its due crossing), and its threshold record may leave from crossing c + 3 up to its deadline c + L + 4.
+One crossing never mixes two banks or two settings.
+
+Cells form a 6 x 8 grid, and cell i sits at row i div 8, column i mod 8.
+
+Decode and calibrate
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - definition
+   * - decode
+     - code = {e[3:0], m[2:0]}; lin = m when e = 0, else (8 + m) << (e - 1)
+   * - calibrate
+     - cell = min(255, (lin x cal) >> ``CAL_SHIFT``), with cal the module's unsigned calibration byte of that cell
+
+Encoder
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - definition
+   * - conv
+     - acc[f][i][j] = bc[f] + sum over u, v in 0..2 of wc[f][u][v] x cell[2i+u-1][2j+v-1], with cells outside the grid taken as 0; f 0..3, i 0..2, j 0..3
+   * - requant
+     - act = min(255, (max(acc, 0) + r) >> sc), with r = 2^(sc-1) when sc > 0 and r = 0 when sc = 0
+   * - flatten
+     - a[12f + 4i + j] = act[f][i][j]
+   * - dense
+     - acc_o = bd[o] + sum over k in 0..47 of wd[o][k] x a[k], o 0..15
+   * - latent
+     - z_o = clamp((acc_o + r) >>> sd, -8, 7), arithmetic shift, r as in requant with sd
+
+The weights wc and wd are 6-bit two's complement, the biases bc and bd 16-bit two's complement, and sc and sd 4-bit unsigned.
+No intermediate value overflows: every sum is exact.
+
+A double-bit error in any weight word read for a module's crossing makes all 16 latents of that record zero and sets its weight-error flag.
+Single-bit errors are corrected and have no effect on the result.
+
+Selection
+~~~~~~~~~
+
+Selection works on the calibrated 8-bit cells.
+An entry is 13 bits, {address[5:0], code[6:0]}, where the code re-encodes the cell value v in the 4E3M format, rounded down: code = {0, v[2:0]} for v < 8, else e = p - 2 and m = (v >> (p - 3)) - 8, with p the index of the highest set bit of v.
+
+- Top-N returns the N largest values in descending order, and equal values go in ascending address order.
+- Threshold mode returns every cell with v >= ``THRESHOLD``, in ascending address order, and the sum of all 48 cells (14 bits).
+
+Lanes
+-----
+
+Lane words for crossing c are registered at the boundary of c, with ``o_lane_strobe`` high in that cycle, and held for the nine cycles of c.
+The first strobe after the timer starts is at the boundary of crossing 1.
+The fixed records in crossing c come from the input crossing whose due crossing is c, called the bound input crossing of c.
+There is none for crossings 1 to L, in the gap after L increases, and after a flush.
+
+Slot map
+~~~~~~~~
+
+The slot map of crossing c depends only on the output-side settings used for c (see Swaps).
+
+.. list-table::
+   :header-rows: 1
+
+   * - lanes
+     - content
+   * - lane 0
+     - crossing header
+   * - next F lanes
+     - fixed records, module 0 first; encoder 2 words, top-N ceil(13N/32) words, threshold and disabled none
+   * - remaining P = ``N_LANES`` - 1 - F lanes
+     - the pool: threshold words of module 0, then module 1, then module 2, then zero words
+
+Crossing header
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31:30
+     - marker ``2'b10``
+   * - 29:18
+     - BX of the bound input crossing, 0 when there is none
+   * - 17 - 6m : 12 - 6m
+     - module m: {words[2:0], masked, werr, truncated}; zero for m >= ``N_MODULES``
+
+- words is the number of pool words of module m in crossing c.
+- masked is set when module m was masked in the bound input crossing, and for every module when there is none.
+- werr is set when module m's encoder record in crossing c had a double-bit weight error.
+- truncated is set when a threshold record of module m was dropped or cut at the allocation of crossing c (see Truncation).
+
+Fixed records
+~~~~~~~~~~~~~
+
+An encoder record is two words, latent o in bits 4(o mod 8) + 3 : 4(o mod 8) of word o div 8, two's complement.
+A top-N record packs N entries into a bit string, entry e in bits 13e + 12 : 13e, with string bit b in word b div 32, bit b mod 32.
+Unused bits are zero.
+When the module was masked in the bound input crossing, or there is none, its fixed words are zero.
+
+Threshold records
+~~~~~~~~~~~~~~~~~
+
+A threshold record is two header words followed by ceil(n/2) payload words, where n is its entry count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+   * - header 0
+     - [31] 1, [30] 0, [29:24] n, [23:10] sum, [9:5] age, [4] cut, [3:0] 0
+   * - header 1
+     - [31] 1, [30] 1, [29:12] 0, [11:0] BX of the record's input crossing
+   * - payload i
+     - [31:26] 0, [25:13] entry 2i + 1 (0 past the end), [12:0] entry 2i
+
+Age is the sending crossing minus the record's input crossing, counted when header 0 is sent.
+Cut is set on the first header 0 that a module sends in or after a crossing whose header has its truncated flag set.
+A record's words may be spread over several crossings.
+
+Threshold scheduling
+--------------------
+
+Queue
+~~~~~
+
+Each module queues its threshold records in input-crossing order in a region of 256 entries with 16 descriptors.
+A threshold-mode module that is not masked writes one record per input crossing, even with no entries.
+Record c is written during crossing c + 1.
+It is stored when its entries fit into the free part of the region and a descriptor is free, both counted after the allocation of crossing c + 1.
+Otherwise it is dropped at write, and the drop is reported in the header of crossing c + 3.
+The region space and the descriptor of a record are freed when the record has been fully sent or dropped and every older record is gone too.
+
+Allocation
+~~~~~~~~~~
+
+Crossing c is allocated during crossing c - 1.
+For each module, the allocation first drops every queued record whose deadline is before c, wherever it stands in the queue, including the unsent rest of a record already started.
+A record is eligible in crossing c when c >= its input crossing + 3 and it is not dropped.
+E[m] is the number of unsent words of module m's eligible records.
+Only modules whose output-side mode is threshold take part, and P is the pool size of crossing c.
+
+1. Guarantee: a[m] = min(g[m], E[m]) for every taking part module.
+2. Deficit round robin, R = P - sum a. The allocator keeps a pointer ptr, a deficit D[m] and an in-turn bit across crossings, all reset to 0. It visits ptr, ptr + 1, ... (mod ``N_MODULES``), each module at most once, while R > 0. At a visit to m, with want = min(E[m] - a[m], cap[m] - a[m]):
+
+   - when want = 0: D[m] = 0, in-turn = 0, ptr = next module;
+   - otherwise, when in-turn is 0: D[m] = D[m] + q[m] and in-turn = 1; then t = min(D[m], want, R), a[m] += t, D[m] -= t, R -= t;
+   - the turn ends when D[m] = 0 or t = want: then D[m] = 0 if a[m] = E[m], else D[m] = min(D[m], q[m]) if a[m] = cap[m]; in-turn = 0 and ptr = next module;
+   - otherwise R = 0 and the turn goes on in the next crossing.
+
+3. Fill: while R > 0, visit modules from ptr in the same order, each once, and give each t = min(E[m] - a[m], cap[m] - a[m], R). The fill changes neither ptr nor D.
+
+Module m sends its first a[m] eligible words in queue order in crossing c.
+
+Truncation
+~~~~~~~~~~
+
+The truncated flag of module m in crossing c is set when any of these happened to module m:
+
+- a record was dropped at the allocation of crossing c because of its deadline;
+- a record of input crossing c - 3 was dropped at write;
+- at the output-side switch of a swap that takes the module out of threshold mode, its queued records were dropped (allocation of the switch crossing).
+
+Each dropped record counts one on the module's truncation counter.
+A flush drops every queued record of every module, with the same counting and flag.
+
+Configuration and swaps
+-----------------------
+
+Every setting has a shadow copy (written over APB), an input-active copy and an output-active copy (scheduler fields only).
+Software writes the shadow settings and the shadow weight bank, then writes ``SWAP_CMD``.
+
+- The swap is pending from the cycle of the ``SWAP_CMD`` write until the first boundary X at least 3 cycles later. A write in phase 0 to 5 of crossing k therefore takes effect at X = k + 1, and a write in phase 6 to 8 at X = k + 2.
+- At X the shadow settings are checked (Checks). On success the input-active settings and, for a bank swap, the active bank switch at X. The output-active settings switch at the allocation of crossing X + L_new and are used for crossings from X + L_new on.
+- The swap is busy from X until crossing X + L_new starts. A refused swap is never busy.
+- A ``SWAP_CMD`` write while a swap is pending or busy returns PSLVERR and is ignored. A ``SWAP_CMD`` write of 0 does nothing.
+- While a swap is pending, writes to the shadow settings and the shadow bank stall (PREADY low). After a bank swap, shadow-bank writes also stall until the boundary of X + 2.
+
+Checks
+~~~~~~
+
+The checks run in this order, and the first that fails gives the reason code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - check
+   * - 1
+     - 1 + F + sum of g over threshold-mode modules <= ``N_LANES``
+   * - 2
+     - g >= 2 for every threshold-mode module
+   * - 3
+     - g <= cap for every threshold-mode module
+   * - 4
+     - q >= 1 for every threshold-mode module
+   * - 5
+     - N in 1..12 for every top-N module
+   * - 6
+     - ``DELAY`` <= 6 for every module
+   * - 7
+     - L in 6..16
+
+A refused swap keeps every active setting and the bank, and counts one refused swap.
+
+Latency changes
+~~~~~~~~~~~~~~~
+
+When L decreases at X, fixed records of input crossings before X that are due at or after X + L_new are discarded, one count per module record on ``FIXED_DISCARD``.
+When L increases, crossings X + L_old to X + L_new - 1 have no bound input crossing.
+
+Weight banks
+------------
+
+There are two banks of 163 words.
+Each word holds 32 data bits and 7 check bits of a Hsiao (39,32) SECDED code.
+The APB window always addresses the shadow bank, the one that is not active.
+Writes compute the check bits.
+Reads return the corrected data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - words
+     - content
+   * - 0 to 143
+     - dense weights; slice k (words 48k to 48k + 47) as one 1536-bit string, word 48k + w in bits 32w + 31 : 32w; weight t = 16o + 4f + j of slice k is wd[o][12f + 4k + j], in bits 6t + 5 : 6t
+   * - 144 to 151
+     - conv weights, five per word; weight n = 9f + 3u + v is wc[f][u][v], in word 144 + n div 5, bits 6(n mod 5) + 5 : 6(n mod 5)
+   * - 152, 153
+     - conv biases, bc[2w] in bits 15:0 and bc[2w + 1] in bits 31:16 of word 152 + w
+   * - 154 to 161
+     - dense biases, bd[2w] in bits 15:0 and bd[2w + 1] in bits 31:16 of word 154 + w
+   * - 162
+     - sc in bits 3:0, sd in bits 7:4
+
+Unused bits are stored but ignored.
+
+The scrubber visits one word every 4 cycles, bank 0 words 0 to 162 then bank 1 words 0 to 162, and starts again.
+A full pass takes 1,304 cycles (145 crossings).
+It writes back a word only when it had a single-bit error, and never over an APB write to the same word made after its read.
+Each writeback counts on ``SCRUB_FIX`` and each full pass on ``SCRUB_PASS``.
+A double-bit error found by the scrubber or by the datapath sets ``IRQ_STATUS.WERR`` and, if ``WERR_INFO`` is empty, records its bank and word there.
+
+Encoder records count on ``WERR_CORR`` when a word read for them had a single-bit error and none had a double-bit error, and on ``WERR_UNCORR`` when one had a double-bit error.
+
+Radiation tolerance
+-------------------
+
+Every FSM, counter, pointer, valid bit, descriptor, setting and pipeline tag is held in three copies that are voted and refreshed every cycle.
+A single upset is outvoted at once and repaired at the next edge.
+A cycle with a copy mismatch in any register of a group counts one SEU on that group's counter.
+The groups are the modules (their aligner, delay-line control, settings and queues) and the global group (everything else).
+
+Health
+------
+
+Counters are 16 bits, saturate at ``0xFFFF`` and are cleared by ``CTRL.CLEAR``.
+The latency watchdog checks every crossing sent: a fixed record must be exactly L old, a threshold word may be at most L + 4 old, and a module with a fixed slot must have a record whenever the crossing has a bound input crossing.
+Each violation counts one ``WATCHDOG`` event.
+
+Registers
+---------
+
+All registers are 32 bits.
+Reads of unused bits return 0.
+PSLVERR is returned for an unmapped address, a write to a read-only register, a module page m >= ``N_MODULES``, a bank-window word >= 163, and a ``SWAP_CMD`` write while a swap is pending or busy.
+An access with PSLVERR changes nothing.
+Every access completes within 36 cycles of its setup phase.
+Writes that do not stall complete with PREADY in their first access cycle, and so do all reads.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - ``0x56414501``
+   * - 0x004
+     - ``PARAMS``
+     - RO
+     - [3:0] ``N_MODULES``, [7:4] ``N_LANES``
+   * - 0x008
+     - ``CTRL``
+     - WO
+     - [2:0] ``REALIGN`` per module, [8] ``CLEAR`` counters; writing 1 acts once, reads return 0
+   * - 0x00C
+     - ``SWAP_CMD``
+     - WO
+     - [0] settings, [1] bank
+   * - 0x010
+     - ``SWAP_STATUS``
+     - RO
+     - [0] pending, [1] busy, [2] active bank, [3] last swap refused, [7:4] reason code of the last refusal
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - [2:0] locked, [6:4] masked in the last input crossing, [10:8] misaligned, [12] timer running
+   * - 0x018
+     - ``IRQ_STATUS``
+     - W1C
+     - see below
+   * - 0x01C
+     - ``IRQ_ENABLE``
+     - RW
+     - same bits as ``IRQ_STATUS``, reset 0
+   * - 0x020
+     - ``WERR_INFO``
+     - RO
+     - [0] valid, [1] bank, [15:8] word; cleared when ``IRQ_STATUS.WERR`` is cleared
+   * - 0x040
+     - ``G_LATENCY``
+     - RW
+     - [4:0] L, reset 8
+   * - 0x044
+     - ``G_BCR``
+     - RW
+     - [3:0] ``BCR_DELAY``, reset 0
+   * - 0x048
+     - ``G_LINK``
+     - RW
+     - [3:0] ``LOCK_COUNT`` reset 3, [7:4] ``UNLOCK_COUNT`` reset 3, [11:8] ``MISMATCH_COUNT`` reset 3
+   * - 0x060, 0x064, 0x068
+     - active copies of 0x040 to 0x048
+     - RO
+     - input-active values
+   * - 0x06C
+     - ``A_OUT_LATENCY``
+     - RO
+     - [4:0] output-active L
+   * - 0x080 to 0x0A0
+     - global counters
+     - RO
+     - ``SEU``, ``WERR_CORR``, ``WERR_UNCORR``, ``SCRUB_FIX``, ``SCRUB_PASS``, ``WATCHDOG``, ``STROBE_ERR``, ``SWAP_REFUSED``, ``FIXED_DISCARD``, in that order at 4-byte steps
+
+Interrupt status bits (write 1 to clear, set again by a later event): [0] ``WATCHDOG``, [1] ``STROBE``, [2] ``WERR``, [3] ``SWAP_REFUSED``, [4] ``SEU``, [8 + m] truncation, [12 + m] lock loss, [16 + m] CRC error, [20 + m] misaligned set.
+An event in the same cycle as a write-1-to-clear of its bit leaves the bit set.
+
+Module pages
+~~~~~~~~~~~~
+
+Module m has a page at 0x100 + 0x100 m.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - fields
+   * - 0x00
+     - ``MODE``
+     - RW
+     - [1:0] mode (0 disabled, 1 encoder, 2 top-N, 3 threshold), [7:4] N, [15:8] ``THRESHOLD``, [19:16] ``CAL_SHIFT``, [26:24] ``DELAY``
+   * - 0x04
+     - ``QUOTA``
+     - RW
+     - [2:0] g, [6:4] cap, [11:8] q
+   * - 0x40 to 0x6C
+     - ``CAL``
+     - RW
+     - word w holds the calibration bytes of cells 4w to 4w + 3, cell 4w + b in bits 8b + 7 : 8b
+   * - 0x80, 0x84
+     - active ``MODE``, ``QUOTA``
+     - RO
+     - input-active ``MODE``, output-active ``QUOTA``
+   * - 0x88
+     - active output ``MODE``
+     - RO
+     - output-active mode and N, same bits as ``MODE``
+   * - 0xC0 to 0xEC
+     - active ``CAL``
+     - RO
+     - input-active calibration bytes
+   * - 0xF0 to 0xFC, 0xE0
+     - counters
+     - RO
+     - 0xF0 ``SEU``, 0xF4 ``CRC_ERR``, 0xF8 ``TRUNC``, 0xFC ``BX_MISMATCH``, 0xE0 ``LOCK_LOSS``
+
+Reset values: mode encoder when 1 + 2(m + 1) <= ``N_LANES`` and disabled otherwise, N = 4, ``THRESHOLD`` = 0, ``CAL_SHIFT`` = 7, ``DELAY`` = 0, every calibration byte 128, g = 2, cap = ``N_LANES`` - 1, q = 1.
+
+Weight window
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - access
+     - content
+   * - 0x400 + 4w
+     - RW
+     - shadow bank word w, w < 163
+   * - 0x800 + 4w
+     - RO
+     - active bank word w, corrected, w < 163
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - APB shadow write and pending swap
+     - the write stalls until the swap is applied or refused, so the check sees the values from before the write
+   * - APB shadow-bank write and bank swap
+     - the write stalls while the swap is pending and until boundary X + 2 after it, so the pipeline never reads a bank that is being written
+   * - APB bank write and scrub writeback to the same word
+     - the APB data is kept, the writeback is dropped
+   * - swap and the pipeline
+     - crossings bound before X finish on the old bank and settings, crossings from X use the new ones
+   * - event and write-1-to-clear of the same interrupt bit
+     - the bit stays set
+   * - ``CTRL.CLEAR`` and a counter event in the same cycle
+     - the counter is cleared and the event is lost
+   * - two frames completing in one crossing
+     - the later good frame is kept
+   * - realign command and a frame completing in the same cycle
+     - the frame is not stored
+
+Fault injection points
+----------------------
+
+Testbenches inject upsets through these names only, never through a port or a mode of the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - name
+   * - any triplicated register
+     - ``copy_r`` inside every ``vae_tmr_reg`` instance, an unpacked array of three ``WIDTH``-bit copies
+   * - weight word
+     - ``u_cfg.u_wbank.mem_r[bank][word]`` below the top level, 39 bits, data in bits 31:0 and check bits in bits 38:32
+
+A bit flipped in one copy of a triplicated register is repaired at the next rising edge and counts one SEU.
+A bit flipped in a weight word stays until the scrubber or an APB write replaces the word.

@@ -1,0 +1,14 @@
+// One-read one-write RAM wrapper with a flop model.
+module vae_ram_1r1w #(
+  parameter int unsigned WIDTH = 13,
+  parameter int unsigned DEPTH = 48,
+  parameter int unsigned ADDR_W = $clog2(DEPTH)
+) (
+  input  logic              i_clk,
+  input  logic              i_we,
+  input  logic [ADDR_W-1:0] i_waddr,
+  input  logic [ WIDTH-1:0] i_wdata,
+  input  logic [ADDR_W-1:0] i_raddr,
+  output logic [ WIDTH-1:0] o_rdata
+);
+endmodule
