@@ -1,0 +1,77 @@
+# Veronica-AE build and check targets
+
+N_MODULES ?= 3
+N_LANES ?= 7
+BUILD ?= build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+export TMPDIR := /tmp
+
+RTL_F := rtl/vae.f
+LINT_CFG := rtl/lint/waivers.vlt
+
+ci: lint elab test formal mutants coverage
+
+.PHONY: all ci lint elab test test-unit test-model test-top formal mutants mutants-draw coverage sweep synth pnr clean
+
+all: ci
+
+# LINT
+lint:
+	verilator --lint-only -Wall --top-module vae_top -GN_MODULES=$(N_MODULES) -GN_LANES=$(N_LANES) $(LINT_CFG) -F $(RTL_F)
+	cd rtl && slang -f vae.f --top vae_top -GN_MODULES=$(N_MODULES) -GN_LANES=$(N_LANES) --error-limit 20 -Weverything -Wno-unused-but-set-net -Wno-unconnected-port
+
+# ELABORATION
+elab:
+	N_MODULES=$(N_MODULES) N_LANES=$(N_LANES) yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl
+
+# TESTS
+test: test-model test-unit test-top
+
+test-model:
+	$(PYTHON) -m pytest -q dv/model
+
+test-unit:
+	$(PYTHON) dv/run_scripts.py unit --build $(BUILD)/unit --jobs $(JOBS)
+
+test-top:
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/tb --jobs $(JOBS)
+
+# PROOFS
+formal:
+	$(PYTHON) dv/run_scripts.py formal --build $(BUILD)/formal --jobs $(JOBS)
+
+# MUTANTS
+mutants-draw:
+	$(PYTHON) dv/mutants/draw.py
+
+mutants:
+	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS)
+
+# COVERAGE
+coverage:
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/cov --jobs $(JOBS) --coverage
+	$(PYTHON) dv/coverage_report.py --build $(BUILD)/cov
+
+# PARAMETER SWEEP
+sweep:
+	$(PYTHON) dv/run_sweep.py --build $(BUILD)/sweep --jobs $(JOBS)
+
+# IMPLEMENTATION
+ORFS = $(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/synth
+
+synth:
+	test -n "$(FLOW_HOME)"
+	$(ORFS) synth
+	SYNTH_BUILD=$(abspath $(BUILD))/synth SDC_FILE=syn/constraint.sdc \
+	  WC_LIBS="$$($(ORFS) print-WC_NLDM_LIB_FILES | sed 's/^[^:]*: //')" \
+	  BC_LIBS="$$($(ORFS) print-BC_NLDM_LIB_FILES | sed 's/^[^:]*: //')" \
+	  sta -no_init -exit syn/sta.tcl > $(BUILD)/synth/sta.log
+	$(PYTHON) syn/report.py $(BUILD)/synth
+
+pnr:
+	$(MAKE) -C syn/pnr BUILD=$(abspath $(BUILD))/pnr
+
+clean:
+	rm -rf $(BUILD)

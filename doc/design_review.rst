@@ -1,0 +1,88 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the requirements and the plan.
+They worked concrete cases through it and reported the faults they could show.
+A second review of the plan added the R-rows.
+Each row gives the failing case, its severity, the fix now in the specification or the reason for none, and the test that covers it.
+Tests named ``top:NAME`` are top-level cases run by ``make test``, ``unit:NAME`` are unit testbenches and ``formal:NAME`` are proofs run by ``make formal``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - A frame fails CRC or is missing in crossing 100, and slot 100 mod 8 still holds the valid frame of crossing 92. Input crossing 101 sends crossing 92's cells as its own record, unflagged, because a single BX mismatch only counted towards misalignment.
+     - high
+     - Every crossing clears the valid bit of its own slot at its boundary. A crossing whose frame BX mismatches is masked at once, and the consecutive count only drives the misaligned status.
+     - ``top:link_errors``
+   * - D2
+     - With a delay of 7 and 8 slots, crossing c reads slot c mod 8 while it is being written, and gets frame c or half of it depending on the link phase.
+     - high
+     - The delay runs from 0 to 6, so the slot read is never the slot being written.
+     - ``top:delay_sweep``
+   * - D3
+     - L drops from 8 to 6 at boundary 100. Record 99, still in the pipeline, is placed with the live L at due crossing 105, overwrites record 97 which is legitimately due there, and leaves under the wrong BX.
+     - high
+     - The due crossing and the threshold deadline are fixed at the datapath boundary and carried in the tag. Records of input crossings before the swap that fall due at or after X + L_new are discarded and counted.
+     - ``top:latency_swap``
+   * - D4
+     - The rest of a threshold record is dropped at its deadline. The module's next pool word is a new header, and a receiver still expecting payload misparses every later word of that module.
+     - high
+     - Bit 31 marks every threshold header word, and the first header after a drop carries a cut flag.
+     - ``top:threshold_cuts`` (reference receiver)
+   * - D5
+     - The threshold header needs count (6) + BX (12) + sum (14) = 32 bits and has no room for flags.
+     - medium
+     - The first header word carries count, sum, a 5-bit age and the cut flag. The BX goes into a second header word (see R2).
+     - ``top:threshold_records``
+   * - D6
+     - 15, 16 and 16 entries in a module's three cycles (47), or 1, 0 and 16 (17), need nine whole words in the last cycle, more than eight word banks can take.
+     - high
+     - The buffer is interleaved by entry over 16 banks, so each cycle writes exactly the entries it produced.
+     - ``top:threshold_records``, ``unit:sched``
+   * - D7
+     - A shadow-bank write that completes one cycle before the swap boundary lands after the bank is activated, so module 0 reads the old word and module 1 the new one in the same crossing.
+     - medium
+     - Shadow-settings and shadow-bank writes stall while a swap is pending, and bank writes also until boundary X + 2.
+     - ``top:apb_around_swap``
+   * - D8
+     - Two top-N modules with N = 7 (3 words each) and a threshold module with g = 0 pass the check with a pool of zero, and the threshold module truncates every record on an idle detector.
+     - medium
+     - The check requires g >= 2 for every threshold-mode module, enough for an empty record every crossing.
+     - ``top:refused_swaps``
+   * - R1
+     - The tag (module, due crossing, bank, mask, mode) travels through the pipeline in plain registers. An upset of the module field in the dense stage makes module 1's latents overwrite module 0's ring entry unflagged.
+     - high
+     - Every tag field and pipeline valid bit is held in triplicated registers at each stage. Only cells, activations, latents, sums and entries are single registers.
+     - ``top:tmr_upsets`` (upsets are drawn over every triplicated register, pipeline tags included)
+   * - R2
+     - A threshold record carries only an age, and the receiver derives its BX from the crossing header. Around a bunch-counter reset, or after L drops from 16 to 6, the derived BX is wrong.
+     - medium
+     - The record carries its own 12-bit BX in a second header word, counted in the record length, the word counts and the guarantee (g >= 2).
+     - ``top:bcr_in_flight``, ``top:threshold_records``
+   * - R3
+     - A swap at L = 16 puts a quiet module into threshold mode. The input side switches at X but the output side only at X + 16, so at least 12 records queue, and eight descriptors drop four of them.
+     - medium
+     - 16 descriptors and 256 entries per module, enough for the backlog at L = 16 with records that fill the largest legal guarantee.
+     - ``top:mode_changes``
+   * - R4
+     - After L drops from 16 to 6, records with earlier deadlines queue behind a live record, and only a prefix of the queue is checked, so expired records are sent late.
+     - medium
+     - Every queued record's own deadline is checked at each allocation, wherever it stands, and expired records are dropped and flagged. Eligible words count live records only.
+     - ``top:latency_swap``, ``unit:sched``
+   * - R5
+     - With the start pointer rotating every crossing, deficit round robin with quanta 3, 1, 1 gives equal shares or unbounded deficits.
+     - medium
+     - The pointer, the deficits and an in-turn bit persist across crossings, a quantum is added once per turn, and a capped module's deficit is bounded by its quantum.
+     - ``unit:sched``, ``top:flood``
+   * - R6
+     - No rule says what a strobe at the wrong phase does to the running schedule. Following it cuts module slots and half-built lanes, and ignoring it never recovers from a real shift.
+     - medium
+     - Isolated wrong-phase strobes are counted and ignored. Three consecutive strobes at one new phase relock the timer and flush the pipeline, with flags.
+     - ``top:strobe_errors``

@@ -1,0 +1,134 @@
+"""Draw the mutant lines once with shuf and write the mutant table.
+
+The table is written before any mutant is run.  A later draw only appends rows.
+"""
+
+import argparse
+import csv
+import pathlib
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = pathlib.Path(__file__).resolve().parent / "mutants.tsv"
+FIELDS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "waiver"]
+SEED = "veronica-ae mutant draw"
+
+# unit folder, share of the 30 lines, test that runs against it
+UNITS = {
+    "common": (3, "unit:tmr"),
+    "input": (4, "unit:input"),
+    "conv": (3, "unit:encoder"),
+    "dense": (3, "unit:encoder"),
+    "select": (4, "unit:select"),
+    "sched": (5, "unit:sched"),
+    "cfg": (5, "unit:cfg"),
+    "health": (3, "top:registers"),
+}
+
+# fixed operator list, tried in this order on a drawn line
+OPERATORS = [
+    ("eq-ne", r"==", "!="),
+    ("ne-eq", r"!=", "=="),
+    ("ge-gt", r">=", ">"),
+    ("gt-ge", r"(?<![>=-])>(?![>=])", ">="),
+    ("lt-le", r" < ", " <= "),
+    ("and-or", r"&&", "||"),
+    ("or-and", r"\|\|", "&&"),
+    ("add-sub", r" \+ ", " - "),
+    ("sub-add", r" - ", " + "),
+    ("true-false", r"1'b1", "1'b0"),
+    ("false-true", r"1'b0", "1'b1"),
+    ("band-bor", r" & ", " | "),
+    ("bor-band", r" \| ", " & "),
+    ("not-drop", r"!(?!=)", ""),
+    ("inv-drop", r"~", ""),
+    ("shl-shr", r"<<(?!<)", ">>"),
+    ("shr-shl", r"(?<!>)>>(?!>)", "<<"),
+]
+
+SKIP = re.compile(r"^\s*(//|input|output|logic|parameter|localparam|typedef|import|module|endmodule|"
+                  r"package|endpackage|function|endfunction|assert|assume|cover|property|endproperty|"
+                  r"`|\.|\)|\(|end\b|begin\b|default:|genvar|int\b|integer\b)")
+CONTROL = re.compile(r"state|valid|ptr|pointer|count|phase|crossing|deficit|turn|pending|busy|lock|mask|"
+                     r"due|deadline|enable|load|flush|run|strobe|drop|trunc|bank|swap|scrub|desc|head|tail|"
+                     r"alloc|sel|slot|cycle|mismatch|error|err|ready|write|read|we\b|addr", re.I)
+
+
+def candidates(unit):
+    rows = []
+    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
+        if path.name == "vae_pkg.sv":
+            continue
+        in_assert_block = False
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            code = text.split("//")[0]
+            if "ASSERTIONS" in text:
+                in_assert_block = True
+            if in_assert_block or not code.strip() or SKIP.match(code):
+                continue
+            for name, pattern, replacement in OPERATORS:
+                if len(re.findall(pattern, code)) == 1:
+                    new = re.sub(pattern, replacement, code).rstrip()
+                    kind = "control" if CONTROL.search(code) else "data"
+                    rows.append((path.relative_to(ROOT).as_posix(), number, kind, name,
+                                 code.rstrip(), new))
+                    break
+    return rows
+
+
+def shuffled(items, tag):
+    """Order items with shuf and a fixed random source."""
+    if not items:
+        return []
+    source = subprocess.run(["bash", "-c", f"yes '{SEED} {tag}' | head -c 65536"],
+                            capture_output=True, check=True).stdout
+    random_file = ROOT / "build" / "mutant-random-source"
+    random_file.parent.mkdir(exist_ok=True)
+    random_file.write_bytes(source)
+    lines = "\n".join(str(index) for index in range(len(items))) + "\n"
+    result = subprocess.run(["shuf", f"--random-source={random_file}"], input=lines.encode(),
+                            capture_output=True, check=True).stdout.decode().split()
+    return [items[int(index)] for index in result]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--add", action="store_true", help="append a further draw to the existing table")
+    args = parser.parse_args()
+    existing = []
+    if TABLE.exists():
+        if not args.add:
+            print(f"{TABLE} exists: the draw is made once, use --add for a later draw")
+            return 1
+        with TABLE.open() as handle:
+            existing = list(csv.DictReader(handle, delimiter="\t"))
+    taken = {(row["file"], int(row["line"])) for row in existing}
+    next_id = len(existing) + 1
+    rows = list(existing)
+    for unit, (share, test) in UNITS.items():
+        pool = [row for row in candidates(unit) if (row[0], row[1]) not in taken]
+        control = shuffled([row for row in pool if row[2] == "control"], unit + " control")
+        data = shuffled([row for row in pool if row[2] == "data"], unit + " data")
+        picked = []
+        while len(picked) < share and (control or data):
+            source = control if (len(picked) % 2 == 0 and control) or not data else data
+            picked.append(source.pop(0))
+        if len(picked) < share:
+            print(f"unit {unit}: only {len(picked)} candidate lines")
+        for file, number, kind, name, old, new in picked:
+            rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": number,
+                         "class": kind, "operator": name, "old": old.strip(), "new": new.strip(),
+                         "test": test, "waiver": ""})
+            next_id += 1
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"wrote {len(rows)} rows to {TABLE}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,134 @@
+"""Apply each mutant of a joined unit to a copy of the tree and run its test."""
+
+import argparse
+import concurrent.futures
+import csv
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+HERE = pathlib.Path(__file__).resolve().parent
+TABLE = HERE / "mutants.tsv"
+JOINED = HERE / "joined.txt"
+MAX_WAIVED = 2
+
+
+def joined_units():
+    if not JOINED.exists():
+        raise SystemExit(f"missing {JOINED}")
+    units = {}
+    for line in JOINED.read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            unit, _, reason = line.partition(" ")
+            units[unit] = reason.strip()
+    return units
+
+
+def copy_tree(dest):
+    if dest.exists():
+        shutil.rmtree(dest)
+    files = subprocess.run(["git", "ls-files", "-co", "--exclude-standard"], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout.split()
+    for name in files:
+        source = ROOT / name
+        if source.is_file():
+            target = dest / name
+            target.parent.mkdir(parents=True, exist_ok=True)
+            shutil.copy2(source, target)
+
+
+def apply(row, tree):
+    path = tree / row["file"]
+    if not path.exists():
+        return "line-gone"
+    lines = path.read_text().splitlines(keepends=True)
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return "line-gone"
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    return None
+
+
+def test_command(test, tree, build):
+    kind, _, name = test.partition(":")
+    if kind == "unit":
+        return ["bash", str(tree / "dv" / "unit" / name / "run.sh")], tree / "dv" / "unit" / name
+    if kind == "top":
+        return [sys.executable, str(tree / "dv" / "run_tests.py"), "--build", str(build / "tb"),
+                "--filter", f"^{name}$", "--jobs", "1"], tree
+    raise SystemExit(f"unknown test kind in {test}")
+
+
+def run_one(row, build_root, timeout):
+    build = build_root / row["id"]
+    tree = build / "tree"
+    copy_tree(tree)
+    status = apply(row, tree)
+    if status:
+        return row["id"], status, ""
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "--top-module", "vae_top",
+                           "-F", str(tree / "rtl" / "vae.f")], capture_output=True, text=True)
+    if lint.returncode != 0:
+        return row["id"], "no-build", lint.stderr.strip().splitlines()[-1:]
+    command, cwd = test_command(row["test"], tree, build)
+    env = dict(os.environ, BUILD=str(build / "work"), TMPDIR="/tmp")
+    try:
+        proc = subprocess.run(command, cwd=cwd, env=env, capture_output=True, text=True,
+                              timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row["id"], "time-out", f"after {timeout} s (wall clock, not a kill)"
+    (build / "test.log").write_text(proc.stdout + proc.stderr)
+    return row["id"], "killed" if proc.returncode != 0 else "survived", str(build / "test.log")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=1200)
+    parser.add_argument("--only", help="run one mutant id")
+    args = parser.parse_args()
+    if not TABLE.exists():
+        print(f"missing {TABLE}")
+        return 1
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    units = joined_units()
+    waived = [row for row in rows if row["waiver"]]
+    if len(waived) > MAX_WAIVED:
+        print(f"{len(waived)} waived mutants, at most {MAX_WAIVED} allowed")
+        return 1
+    selected = [row for row in rows if row["unit"] in units and not row["waiver"]]
+    if args.only:
+        selected = [row for row in rows if row["id"] == args.only]
+    skipped = [row for row in rows if row["unit"] not in units]
+    build_root = pathlib.Path(args.build).resolve()
+    build_root.mkdir(parents=True, exist_ok=True)
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(run_one, row, build_root, args.timeout) for row in selected]
+        for job in concurrent.futures.as_completed(jobs):
+            mutant, status, detail = job.result()
+            results[mutant] = (status, detail)
+    killed = 0
+    bad = 0
+    for row in rows:
+        if row["id"] in results:
+            status, detail = results[row["id"]]
+            killed += status == "killed"
+            bad += status != "killed"
+            print(f"{row['id']} {row['unit']} {status} {row['file']}:{row['line']} {detail}")
+        elif row["waiver"]:
+            print(f"{row['id']} {row['unit']} waived: {row['waiver']}")
+    for row in skipped:
+        print(f"{row['id']} {row['unit']} not run: unit has not joined CI")
+    print(f"{killed} passed, {bad} failed")
+    return 1 if bad or not selected else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
