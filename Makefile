@@ -24,7 +24,8 @@ lint:
 
 # ELABORATION
 elab:
-	N_MODULES=$(N_MODULES) N_LANES=$(N_LANES) yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl
+	mkdir -p $(BUILD)
+	BUILD=$(BUILD) N_MODULES=$(N_MODULES) N_LANES=$(N_LANES) yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl
 
 # TESTS
 test: test-model test-unit test-top
