@@ -360,7 +360,7 @@ Configuration and swaps
 Every setting has a shadow copy (written over APB), an input-active copy and an output-active copy (scheduler fields only).
 Software writes the shadow settings and the shadow weight bank, then writes ``SWAP_CMD``.
 
-- The swap is pending from the cycle of the ``SWAP_CMD`` write until the first boundary X at least 3 cycles later. A write in phase 0 to 5 of crossing k therefore takes effect at X = k + 1, and a write in phase 6 to 8 at X = k + 2.
+- The swap is pending from the access cycle of the ``SWAP_CMD`` write (the cycle with ``i_penable`` and ``o_pready`` high) until the first boundary X at least 3 cycles later. A write whose setup phase is in phase 0 to 5 of crossing k therefore takes effect at X = k + 1, and one whose setup phase is in phase 6 to 8 at X = k + 2.
 - At X the shadow settings are checked (Checks). On success the input-active settings and, for a bank swap, the active bank switch at X. The output-active settings switch at the allocation of crossing X + L_new and are used for crossings from X + L_new on.
 - The swap is busy from X until crossing X + L_new starts. A refused swap is never busy.
 - A ``SWAP_CMD`` write while a swap is pending or busy returns PSLVERR and is ignored. A ``SWAP_CMD`` write of 0 does nothing.
@@ -569,10 +569,10 @@ Module m has a page at 0x100 + 0x100 m.
      - active ``CAL``
      - RO
      - input-active calibration bytes
-   * - 0xF0 to 0xFC, 0xE0
+   * - 0x8C, 0xF0 to 0xFC
      - counters
      - RO
-     - 0xF0 ``SEU``, 0xF4 ``CRC_ERR``, 0xF8 ``TRUNC``, 0xFC ``BX_MISMATCH``, 0xE0 ``LOCK_LOSS``
+     - 0x8C ``LOCK_LOSS``, 0xF0 ``SEU``, 0xF4 ``CRC_ERR``, 0xF8 ``TRUNC``, 0xFC ``BX_MISMATCH``
 
 Reset values: mode encoder when 1 + 2(m + 1) <= ``N_LANES`` and disabled otherwise, N = 4, ``THRESHOLD`` = 0, ``CAL_SHIFT`` = 7, ``DELAY`` = 0, every calibration byte 128, g = 2, cap = ``N_LANES`` - 1, q = 1.
 

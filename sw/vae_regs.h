@@ -42,7 +42,7 @@
 #define VAE_MOD_A_QUOTA      0x84u
 #define VAE_MOD_A_OUT_MODE   0x88u
 #define VAE_MOD_A_CAL(w)     (0xC0u + 4u * (w))
-#define VAE_MOD_CNT_LOCK_LOSS 0xE0u
+#define VAE_MOD_CNT_LOCK_LOSS 0x8Cu
 #define VAE_MOD_CNT_SEU      0xF0u
 #define VAE_MOD_CNT_CRC_ERR  0xF4u
 #define VAE_MOD_CNT_TRUNC    0xF8u

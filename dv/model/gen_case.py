@@ -1,0 +1,874 @@
+#!/usr/bin/env python3
+"""Scenario generator: writes stim.txt and expect.txt for one named case from the reference model."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import showers  # noqa: E402
+import vae_model as vm  # noqa: E402
+
+CYCLES = vm.CYCLES
+FULL = 0xFFFFFFFF
+
+# REGISTER ADDRESSES
+CTRL, SWAP_CMD, SWAP_STATUS, STATUS, IRQ_STATUS, IRQ_ENABLE, WERR_INFO = 0x008, 0x00C, 0x010, 0x014, 0x018, 0x01C, 0x020
+G_LATENCY, G_BCR, G_LINK = 0x040, 0x044, 0x048
+COUNTER = {name: 0x080 + 4 * i for i, name in enumerate(vm.GLOBAL_COUNTERS)}
+MODULE_COUNTER = {name: offset for offset, name in vm.MODULE_COUNTERS.items()}
+
+
+def page(m, offset):
+    return 0x100 + 0x100 * m + offset
+
+
+def mode_word(mode, count=4, threshold=0, cal_shift=7, delay=0):
+    return mode | (count << 4) | (threshold << 8) | (cal_shift << 16) | (delay << 24)
+
+
+def quota_word(g=2, cap=6, q=1):
+    return g | (cap << 4) | (q << 8)
+
+
+class Scenario:
+    """Builds a command list in time order and keeps the generator's view of crossing numbers and BX."""
+
+    def __init__(self, n_modules, n_lanes, seed):
+        self.n_modules, self.n_lanes = n_modules, n_lanes
+        self.rng = np.random.default_rng(seed)
+        self.commands = []
+        self.cursor = 0
+        self.operations = 0
+        self.segments = [(0, 0)]
+        self.zero_points = []
+        self.comments = []
+        self.busy = {}
+
+    # TIME AND BX
+    def at(self, k, p=2):
+        self.cursor = CYCLES * k + p
+        return self
+
+    def dut_crossing(self, k):
+        start, dut = [s for s in self.segments if s[0] <= k][-1]
+        return dut + k - start
+
+    def bx(self, k):
+        start = [s for s in self.segments if s[0] <= k][-1][0]
+        dut = self.dut_crossing(k)
+        zeros = [z[1] for z in self.zero_points if z[0] == start and z[1] <= dut]
+        base = zeros[-1] if zeros else 0
+        return (dut - base) % (vm.BX_MAX + 1)
+
+    # APB
+    def write(self, addr, data):
+        k, p = divmod(self.cursor, CYCLES)
+        self.commands.append(("W", k, p, addr, data))
+        self.cursor += 2
+        self.operations += 1
+        return self.operations - 1
+
+    def read(self, addr, mask=FULL):
+        k, p = divmod(self.cursor, CYCLES)
+        self.commands.append(("R", k, p, addr, mask))
+        self.cursor += 2
+        self.operations += 1
+        return self.operations - 1
+
+    def load_weights(self, words):
+        for w, word in enumerate(words):
+            self.write(0x400 + 4 * w, word)
+
+    def swap(self, k, p, bits):
+        """SWAP_CMD at crossing k phase p; returns the boundary X it lands on."""
+        self.at(k, p)
+        self.write(SWAP_CMD, bits)
+        return k + 1 if p <= 5 else k + 2
+
+    # LINK
+    def frame(self, k, p, m, codes, read_delay=0, bx=None, gaps=0, crc_flip=0, sync=vm.SYNC):
+        end = CYCLES * k + p + 5 + bin(gaps).count("1")
+        if bx is None:
+            bx = self.bx(end // CYCLES + 1 + read_delay)
+        self.commands.append(("F", k, p, m, gaps, vm.build_frame(bx, codes, crc_flip=crc_flip, sync=sync)))
+
+    def stream(self, first, last, modules, source, phase=1, delays=None, skip=None):
+        for k in range(first, last):
+            for m in modules:
+                if skip and skip(k, m):
+                    continue
+                delay = delays[m] if delays else 0
+                self.frame(k, phase, m, source(k, m), read_delay=delay)
+
+    # OTHER COMMANDS
+    def command(self, *fields):
+        self.commands.append(tuple(fields))
+
+    def bcr(self, k, p, delay):
+        self.commands.append(("B", k, p))
+        dut = self.dut_crossing(k) + 1 + delay
+        start = [s for s in self.segments if s[0] <= k][-1]
+        self.zero_points.append((start[0], dut))
+        self.zero_points.sort()
+
+    def reset(self, k, p, length):
+        self.commands.append(("X", k, p, length))
+        first = (CYCLES * k + p + length + CYCLES - 1) // CYCLES
+        self.segments.append((first, 0))
+
+    def irq(self, k):
+        self.commands.append(("I", k))
+
+    def seu_sum(self, operations):
+        self.commands.append(("C", list(operations)))
+
+
+# SOURCES
+def shower_source(scenario, share_random=0.2):
+    def source(k, m):
+        if scenario.rng.random() < share_random:
+            return showers.random_codes(scenario.rng, 1)[0]
+        return showers.shower_codes(scenario.rng, 1)[0]
+    return source
+
+
+def constant_source(code):
+    return lambda k, m: [code] * 48
+
+
+# COMMON STEPS
+def configure(scenario, k, modes=None, quotas=None, latency=None, weights=None, bank=True, extra=()):
+    """Write shadow settings (and a weight set) from crossing k and swap; returns X."""
+    scenario.at(k, 1)
+    if weights is not None:
+        scenario.load_weights(vm.pack_weights(**weights))
+    for m, word in (modes or {}).items():
+        scenario.write(page(m, 0x00), word)
+    for m, word in (quotas or {}).items():
+        scenario.write(page(m, 0x04), word)
+    if latency is not None:
+        scenario.write(G_LATENCY, latency)
+    for addr, data in extra:
+        scenario.write(addr, data)
+    done = (scenario.cursor + CYCLES) // CYCLES + 1
+    return scenario.swap(done, 1, 3 if bank else 1)
+
+
+def counter_reads(scenario, modules=None, names=("CRC_ERR", "TRUNC", "BX_MISMATCH"), globals_=("WATCHDOG",)):
+    for name in globals_:
+        scenario.read(COUNTER[name])
+    for m in (range(scenario.n_modules) if modules is None else modules):
+        for name in names:
+            scenario.read(page(m, MODULE_COUNTER[name]))
+
+
+def encoder_modes(scenario):
+    return {m: mode_word(1) for m in range(scenario.n_modules)}
+
+
+# CASES
+def case_enc_showers(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    s.stream(x - 5, x + 400, range(s.n_modules), shower_source(s))
+    end = x + 400 + 10
+    s.at(end - 2, 3)
+    s.read(STATUS, 0x1777)
+    counter_reads(s)
+    s.command("Q", end)
+
+
+def latency_case(latency):
+    def case(s):
+        x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights(), latency=latency)
+        s.stream(x - 5, x + 120, range(s.n_modules), shower_source(s))
+        end = x + 120 + latency + 2
+        s.at(end - 2, 3)
+        s.read(0x060)
+        s.read(0x06C)
+        counter_reads(s, names=("CRC_ERR",))
+        s.command("Q", end)
+    return case
+
+
+def case_full_scale(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    s.stream(x - 5, x + 40, range(s.n_modules), constant_source(127))
+    modes = {m: mode_word(1, cal_shift=0) for m in range(s.n_modules)}
+    cal = [(page(m, 0x40 + 4 * w), 0xFFFFFFFF) for m in range(s.n_modules) for w in range(12)]
+    x2 = configure(s, x + 10, modes=modes, bank=False, extra=cal)
+    s.stream(x + 40, x2 + 40, range(s.n_modules), constant_source(127))
+    end = x2 + 40 + 10
+    s.command("Q", end)
+
+
+
+HIGH, LOW, THRESHOLD = 26, 2, 20  # codes for cells 40 and 2 with the reset calibration
+
+
+def pattern_codes(pattern):
+    return [HIGH if pattern >> i & 1 else LOW for i in range(48)]
+
+
+def row_pattern(counts):
+    """Cells above threshold: the given number in each 16-cell pair of rows, picked from the front."""
+    pattern = 0
+    for pair, count in enumerate(counts):
+        for i in range(count):
+            pattern |= 1 << (16 * pair + i)
+    return pattern
+
+
+def batch_source(scenario, count, share_random=0.2):
+    codes = showers.shower_codes(scenario.rng, count)
+    random = showers.random_codes(scenario.rng, count)
+    pick = scenario.rng.random(count) < share_random
+    codes[pick] = random[pick]
+    cursor = [0]
+
+    def source(k, m):
+        cursor[0] = (cursor[0] + 1) % count
+        return codes[cursor[0]]
+    return source
+
+
+def threshold_source(scenario, patterns):
+    return lambda k, m: pattern_codes(patterns[(k + m) % len(patterns)])
+
+
+def quiet_reads(scenario, k, modules=None, names=("CRC_ERR", "TRUNC", "BX_MISMATCH")):
+    scenario.at(k, 2)
+    counter_reads(scenario, modules, names)
+    scenario.read(STATUS, 0x1777)
+
+
+def case_link_errors(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    source = batch_source(s, 64)
+    first, last = x - 5, x + 140
+    bad = {x + 10: 0, x + 30: 1, x + 31: 1, x + 50: 2}
+    missing = {(x + 20, 0), (x + 21, 2), (x + 60, 1)}
+    for k in range(first, last):
+        for m in range(s.n_modules):
+            if (k, m) in missing:
+                continue
+            if m == 2 and x + 80 <= k < x + 95:
+                continue
+            flip = 0x5A if bad.get(k) == m else 0
+            gaps = 0b101010 if (k + m) % 7 == 0 else 0
+            s.frame(k, 1 if not gaps else 0, m, source(k, m), crc_flip=flip, gaps=gaps)
+
+    # realign module 2 with garbage and a shifted frame phase
+    s.at(x + 81, 4)
+    s.write(CTRL, 1 << 2)
+    for k in range(x + 81, x + 83):
+        for p in (1, 3, 6):
+            s.command("J", k, p, 2, int(s.rng.integers(0, 1 << 48)) | (0x1234 << 48))
+    for k in range(x + 83, last):
+        s.frame(k, 3, 2, source(k, 2))
+    end = last + 10
+    quiet_reads(s, end - 3)
+    s.read(page(2, MODULE_COUNTER["CRC_ERR"]))
+    s.command("Q", end)
+
+
+def case_delay_sweep(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    source = batch_source(s, 64)
+    k = x - 5
+    for delay in range(7):
+        delays = {m: (delay + m) % 7 for m in range(s.n_modules)}
+        if delay:
+            modes = {m: mode_word(1, delay=delays[m]) for m in range(s.n_modules)}
+            x = configure(s, k - 4, modes=modes, bank=False)
+            k = x - 1
+        # completion at the earliest phase, the latest, and after starting in the crossing before
+        completions = [0, 8, 5, 2]
+        for j in range(24):
+            for m in range(s.n_modules):
+                start = CYCLES * (k + j) + completions[(j + m) % 4] - 5
+                s.frame(start // CYCLES, start % CYCLES, m, source(k + j, m), read_delay=delays[m])
+        k += 24
+    end = k + 12
+    quiet_reads(s, end - 2, names=("BX_MISMATCH",))
+    s.command("Q", end)
+
+
+def case_bcr_in_flight(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights(), extra=[(G_BCR, 3)])
+    for k, delay in ((x + 20, 3), (x + 22, 3), (x + 60, 3)):
+        s.bcr(k, 4, delay)
+    x2 = configure(s, x + 70, bank=False, extra=[(G_BCR, 0)])
+    s.bcr(x2 + 10, 8, 0)
+    source = batch_source(s, 64)
+    s.stream(x - 5, x2 + 40, range(s.n_modules), source)
+    end = x2 + 50
+    quiet_reads(s, end - 2, names=("BX_MISMATCH",))
+    s.read(0x064)
+    s.command("Q", end)
+
+
+def case_reset_mid_traffic(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    source = batch_source(s, 64)
+    k = x + 30
+    s.stream(x - 5, k, range(s.n_modules), source)
+    s.frame(k, 1, 0, source(k, 0))
+    s.reset(k, 4, 20)
+    first = CYCLES * k + 4 + 20
+    fk, fp = divmod(first, CYCLES)
+    s.at(fk, fp)
+    s.read(0x000)
+    s.write(IRQ_ENABLE, 0x1F)
+    s.read(IRQ_ENABLE)
+    s.read(G_LATENCY)
+    s.frame(fk, fp, 1, source(fk, 1))
+    s.stream(fk + 1, fk + 60, range(s.n_modules), source)
+    x2 = configure(s, fk + 5, weights=showers.load_weights())
+    s.stream(fk + 60, x2 + 30, range(s.n_modules), source)
+    end = x2 + 40
+    quiet_reads(s, end - 2)
+    s.command("Q", end)
+
+
+def other_weights(seed):
+    weights = showers.load_weights()
+    rng = np.random.default_rng(seed)
+    weights["wd"] = np.clip(weights["wd"] + rng.integers(-6, 7, weights["wd"].shape), -32, 31)
+    weights["bd"] = weights["bd"] + rng.integers(-200, 200, 16)
+    return weights
+
+
+def case_bank_swap_dense(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    source = batch_source(s, 64)
+    k = x
+    for round_ in range(4):
+        s.at(k + 3, 1)
+        s.load_weights(vm.pack_weights(**other_weights(round_)))
+        k = s.swap(k + 42, 1 + 2 * round_, 2)
+    s.stream(x - 5, k + 20, range(s.n_modules), source)
+    end = k + 30
+    s.at(end - 2, 2)
+    s.read(SWAP_STATUS)
+    s.command("Q", end)
+
+
+def case_apb_around_swap(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    s.at(x + 3, 1)
+    s.load_weights(vm.pack_weights(**showers.load_weights()))
+    source = batch_source(s, 64)
+    k = x + 42
+    value = 0x00400040
+    for phase in range(CYCLES):
+        for before in (True, False):
+            start = CYCLES * k + phase
+            value += 0x00050003
+            if before:
+                s.cursor = start - 2
+                s.write(0x400 + 4 * 161, value)
+                s.write(SWAP_CMD, 2)
+            else:
+                s.cursor = start
+                s.write(SWAP_CMD, 2)
+                s.write(0x400 + 4 * 161, value)
+            land = k + 1 if phase <= 5 else k + 2
+            s.at(land + 3, 4)
+            s.read(0x400 + 4 * 161)
+            s.read(0x800 + 4 * 161)
+            s.read(SWAP_STATUS, 0x7)
+            k = land + 10
+    s.stream(x - 5, k + 5, range(s.n_modules), source)
+    s.command("Q", k + 15)
+
+
+def threshold_modes(scenario, threshold=THRESHOLD):
+    return {m: mode_word(3, threshold=threshold) for m in range(scenario.n_modules)}
+
+
+def case_thr_entries(s):
+    quotas = {m: quota_word(2, 6, 1) for m in range(3)}
+    x = configure(s, 0, modes=threshold_modes(s), quotas=quotas)
+    patterns = [row_pattern((15, 16, 16)), row_pattern((1, 0, 16)), row_pattern((3, 2, 0)), row_pattern((5, 0, 0)),
+                0, row_pattern((16, 16, 16)), row_pattern((7, 9, 1))]
+    s.stream(x - 5, x + 80, range(3), threshold_source(s, patterns))
+    end = x + 80 + 20
+    quiet_reads(s, end - 2)
+    s.command("Q", end)
+
+
+def case_thr_mixed(s):
+    modes = {0: mode_word(1), 1: mode_word(3, threshold=THRESHOLD), 2: mode_word(0)}
+    x = configure(s, 0, modes=modes, quotas={1: quota_word(2, 4, 1)}, weights=showers.load_weights())
+    patterns = [row_pattern((15, 16, 16)), row_pattern((1, 0, 16)), row_pattern((3, 0, 0)), 0]
+    s.stream(x - 5, x + 80, (0,), batch_source(s, 32))
+    s.stream(x - 5, x + 80, (1,), threshold_source(s, patterns))
+    end = x + 100
+    quiet_reads(s, end - 2, modules=(0, 1))
+    s.command("Q", end)
+
+
+def case_thr_lanes(s):
+    if s.n_lanes == 4:
+        modes = {0: mode_word(3, threshold=THRESHOLD), 1: mode_word(0), 2: mode_word(0)}
+        quotas = {0: quota_word(3, 3, 1)}
+    else:
+        modes = threshold_modes(s)
+        quotas = {m: quota_word(2, s.n_lanes - 1, 1 + m) for m in range(3)}
+    x = configure(s, 0, modes=modes, quotas=quotas)
+    patterns = [row_pattern((4, 2, 1)), row_pattern((1, 0, 0)), 0, row_pattern((9, 0, 3))]
+    active = [m for m in range(3) if modes[m] & 3]
+    s.stream(x - 5, x + 60, active, threshold_source(s, patterns))
+    end = x + 80
+    quiet_reads(s, end - 2, modules=active)
+    s.command("Q", end)
+
+
+def flood_setup(s, quotas):
+    modes = {0: mode_word(3, threshold=0), 1: mode_word(3, threshold=255), 2: mode_word(3, threshold=255)}
+    return configure(s, 0, modes=modes, quotas=quotas)
+
+
+def case_thr_flood(s):
+    x = flood_setup(s, {0: quota_word(2, 6, 1), 1: quota_word(2, 6, 1), 2: quota_word(2, 6, 1)})
+    s.stream(x - 5, x + 200, range(3), batch_source(s, 64, share_random=0.0))
+    end = x + 230
+    quiet_reads(s, end - 2)
+    s.command("Q", end)
+
+
+def case_thr_flood_quota(s):
+    x = flood_setup(s, {0: quota_word(2, 6, 1), 1: quota_word(2, 6, 1), 2: quota_word(2, 6, 1)})
+    x2 = configure(s, x + 60, bank=False, quotas={0: quota_word(2, 3, 2), 1: quota_word(2, 2, 4), 2: quota_word(2, 5, 1)})
+    x3 = configure(s, x2 + 40, bank=False, quotas={0: quota_word(2, 7, 5), 1: quota_word(2, 2, 1), 2: quota_word(2, 3, 1)})
+    s.stream(x - 5, x3 + 60, range(3), batch_source(s, 64, share_random=0.0))
+    end = x3 + 90
+    quiet_reads(s, end - 2)
+    s.command("Q", end)
+
+
+def case_thr_mode_change(s):
+    modes = {0: mode_word(1), 1: mode_word(3, threshold=THRESHOLD), 2: mode_word(1)}
+    x = configure(s, 0, modes=modes, weights=showers.load_weights())
+    x2 = configure(s, x + 30, bank=False, modes={0: mode_word(3, threshold=THRESHOLD), 1: mode_word(1)})
+    x3 = configure(s, x2 + 30, bank=False, modes={0: mode_word(1), 1: mode_word(3, threshold=THRESHOLD)})
+    patterns = [row_pattern((15, 16, 16)), row_pattern((2, 1, 0)), 0]
+    source = batch_source(s, 32)
+    pattern = threshold_source(s, patterns)
+    s.stream(x - 5, x3 + 40, range(3), lambda k, m: pattern(k, m) if k % 3 else source(k, m))
+    end = x3 + 60
+    quiet_reads(s, end - 2)
+    s.command("Q", end)
+
+
+def latency_change_case(old, new):
+    def case(s):
+        modes = {0: mode_word(1), 1: mode_word(2, count=4), 2: mode_word(3, threshold=THRESHOLD)}
+        x = configure(s, 0, modes=modes, latency=old, weights=showers.load_weights())
+        s.at(x + 3, 1)
+        s.write(CTRL, 1 << 8)
+        x2 = configure(s, x + 30, bank=False, latency=new)
+        patterns = [row_pattern((3, 2, 0)), row_pattern((15, 16, 16)), 0]
+        source = batch_source(s, 32)
+        pattern = threshold_source(s, patterns)
+        s.stream(x - 5, x2 + 40, range(3), lambda k, m: pattern(k, m) if m == 2 else source(k, m))
+        end = x2 + 60
+        s.at(end - 2, 2)
+        s.read(COUNTER["FIXED_DISCARD"])
+        s.read(0x06C)
+        s.read(COUNTER["WATCHDOG"])
+        quiet_reads(s, end - 1)
+        s.command("Q", end)
+    return case
+
+
+def case_back_to_back_swaps(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    k = x
+    for latency in (6, 12, 7, 16, 6):
+        s.at(k + 1, 1)
+        s.write(G_LATENCY, latency)
+        s.write(page(1, 0x00), mode_word(2, count=1 + latency % 4))
+        k = s.swap(k + 3, 2, 1) + latency
+        s.at(k - 1, 4)
+        s.read(SWAP_STATUS, 0x3)
+    s.stream(x - 5, k + 20, range(3), batch_source(s, 32))
+    s.command("Q", k + 30)
+
+
+def case_refused_swaps(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    bad = [
+        (1, {0: mode_word(2, count=12), 1: mode_word(1), 2: mode_word(1)}, {}, 8),
+        (2, {0: mode_word(2, count=7), 1: mode_word(2, count=7), 2: mode_word(3)}, {2: quota_word(0, 6, 1)}, 8),
+        (3, {0: mode_word(1), 1: mode_word(1), 2: mode_word(3)}, {2: quota_word(2, 1, 1)}, 8),
+        (4, {0: mode_word(1), 1: mode_word(1), 2: mode_word(3)}, {2: quota_word(2, 6, 0)}, 8),
+        (5, {0: mode_word(2, count=13), 1: mode_word(0), 2: mode_word(0)}, {}, 8),
+        (5, {0: mode_word(2, count=0), 1: mode_word(1), 2: mode_word(1)}, {}, 8),
+        (6, {0: mode_word(1, delay=7), 1: mode_word(1), 2: mode_word(1)}, {}, 8),
+        (7, encoder_modes(s), {}, 5),
+        (7, encoder_modes(s), {}, 17),
+    ]
+    k = x + 10
+    for code, modes, quotas, latency in bad:
+        s.at(k, 1)
+        for m, word in modes.items():
+            s.write(page(m, 0x00), word)
+        for m in range(3):
+            s.write(page(m, 0x04), quotas.get(m, quota_word()))
+        s.write(G_LATENCY, latency)
+        land = s.swap(k + 2, 3, 1)
+        s.at(land + 1, 3)
+        s.read(SWAP_STATUS)
+        s.read(COUNTER["SWAP_REFUSED"])
+        s.read(0x060)
+        k = land + 4
+    s.at(k, 1)
+    for m in range(3):
+        s.write(page(m, 0x00), mode_word(1))
+        s.write(page(m, 0x04), quota_word())
+    s.write(G_LATENCY, 8)
+    s.write(IRQ_ENABLE, 0x8)
+    land = s.swap(k + 2, 3, 1)
+    s.at(land + 1, 3)
+    s.read(SWAP_STATUS)
+    s.read(IRQ_STATUS, 0x1F)
+    s.irq(land + 2)
+    s.stream(x - 5, land + 20, range(3), batch_source(s, 32))
+    s.command("Q", land + 30)
+
+
+def case_swap_while_busy(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights(), latency=12)
+    start = x + 14
+    s.at(start - 1, 1)
+    s.write(G_LATENCY, 9)
+    land = s.swap(start, 0, 1)
+    s.at(start, 4)
+    s.write(SWAP_CMD, 1)
+    s.read(SWAP_STATUS)
+    s.at(land + 3, 2)
+    s.write(SWAP_CMD, 2)
+    s.read(SWAP_STATUS)
+    s.at(land + 9, 2)
+    s.read(SWAP_STATUS)
+    s.write(SWAP_CMD, 0)
+    s.read(SWAP_STATUS)
+    s.stream(x - 5, land + 30, range(3), batch_source(s, 32))
+    s.command("Q", land + 40)
+
+
+def topn_modes(count):
+    """Top-N on module 0 beside encoder and threshold modules, as far as seven lanes allow."""
+    width = vm.topn_width(count)
+    other = {1: mode_word(1) if width <= 4 else mode_word(0),
+             2: mode_word(3, threshold=THRESHOLD) if width <= 2 else mode_word(0)}
+    other[0] = mode_word(2, count=count)
+    return other
+
+
+def case_topn(s):
+    x = configure(s, 0, modes=topn_modes(1), weights=showers.load_weights())
+    source = batch_source(s, 64)
+    ties = [[20] * 48, [HIGH if i % 5 == 0 else 20 for i in range(48)], [127] * 48]
+    patterns = [row_pattern((3, 2, 0)), 0]
+    k = x
+    for count in range(2, 13):
+        k = configure(s, k + 12, bank=False, modes=topn_modes(count))
+    k += 14
+
+    def pick(c, m):
+        if m == 2:
+            return pattern_codes(patterns[c % 2])
+        return ties[c % 3] if c % 4 == 0 else source(c, m)
+    s.stream(x - 5, k + 10, range(3), pick)
+    s.command("Q", k + 20)
+
+
+def case_registers(s):
+    n = s.n_modules
+    s.at(0, 1)
+    for addr in (0x000, 0x004, CTRL, SWAP_CMD, SWAP_STATUS, STATUS, IRQ_STATUS, IRQ_ENABLE, WERR_INFO,
+                 G_LATENCY, G_BCR, G_LINK, 0x060, 0x064, 0x068, 0x06C):
+        s.read(addr)
+    for name in vm.GLOBAL_COUNTERS:
+        s.read(COUNTER[name], 0 if name in ("SEU", "SCRUB_PASS") else FULL)
+    for m in range(3):
+        for offset in [0x00, 0x04, 0x80, 0x84, 0x88, 0xF0, 0xF4, 0xF8, 0xFC] + [0x40 + 4 * w for w in range(12)]:
+            s.read(page(m, offset), 0 if offset == 0xF0 else FULL)
+        s.read(page(m, 0xC0 + 4 * (m + 2)))
+    for addr in (0x024, 0x03C, 0x04C, 0x070, 0x0A4, 0x0FC, 0x108, 0x170, 0x18C, 0x1BC, 0xC00, 0xFFC,
+                 0x400 + 4 * 163, 0x7FC, 0x800 + 4 * 163):
+        s.read(addr)
+        s.write(addr, 0x12345678)
+
+    # read-only and write-only behaviour
+    for addr in (0x000, 0x004, SWAP_STATUS, STATUS, WERR_INFO, 0x060, 0x06C, COUNTER["WATCHDOG"],
+                 page(0, 0x80), page(0, 0x88), page(0, 0xC0), page(0, 0xF4), 0x800):
+        s.write(addr, 0xFFFFFFFF)
+    s.write(CTRL, 0xFFFFFEF8)
+    s.read(CTRL)
+    s.read(SWAP_CMD)
+
+    # write and read back
+    for addr, value in ((IRQ_ENABLE, 0xFFFFFFFF), (G_LATENCY, 0xFFFFFFEA), (G_BCR, 0xFFFFFFF5), (G_LINK, 0xFFFFF123),
+                        (page(0, 0x00), 0xFFFFFFFF), (page(0, 0x04), 0xFFFFFFFF), (page(n - 1, 0x6C), 0xA5A55A5A),
+                        (0x400, 0xDEADBEEF), (0x400 + 4 * 162, 0x12345678)):
+        s.write(addr, value)
+        s.read(addr)
+    s.read(0x060)
+    s.read(page(0, 0x80))
+    s.read(0x800)
+    s.write(IRQ_ENABLE, 0)
+    s.write(IRQ_STATUS, 0xFFFFFFFF)
+    s.read(IRQ_STATUS, 0xFFFFFFEF)
+    s.command("Q", 30)
+
+
+def case_tmr_upsets(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    s.at(x + 2, 1)
+    s.write(CTRL, 1 << 8)
+    s.read(COUNTER["SCRUB_FIX"])
+    length = 2100
+    first = x + 4
+    flipped = {}
+    flips = 0
+    for j in range(length):
+        k = first + j
+        s.command("U", k, int(s.rng.integers(1, 9)))
+        if j % 64 == 10:
+            while True:
+                word = int(s.rng.integers(0, vm.BANK_WORDS))
+                bit = int(s.rng.integers(0, 39))
+                phase = int(s.rng.integers(1, 9))
+                t = CYCLES * k + phase
+                if t - flipped.get(word, -10 ** 6) > 2 * 1304 and scrub_clear(1, word, t):
+                    break
+            flipped[word] = t
+            s.command("V", k, phase, 1, word, bit)
+            flips += 1
+    s.stream(x - 5, first + length + 5, range(3), batch_source(s, 128))
+    end = first + length + 170
+    s.at(end - 3, 2)
+    reads = [s.read(COUNTER["SEU"], 0)] + [s.read(page(m, 0xF0), 0) for m in range(3)]
+    s.seu_sum(reads)
+    s.read(COUNTER["SCRUB_FIX"])
+    s.read(COUNTER["WERR_CORR"], 0)
+    s.read(COUNTER["WERR_UNCORR"])
+    s.command("Q", end)
+    s.flips = flips
+
+
+def scrub_clear(bank, word, t, margin=8):
+    position = bank * vm.BANK_WORDS + word
+    origin = -vm.RESET_LEAD + vm.SCRUB_STEP - 1
+    period = vm.SCRUB_STEP * vm.SCRUB_VISITS
+    offset = (t - origin - vm.SCRUB_STEP * position) % period
+    return margin <= offset <= period - margin
+
+
+def case_double_bit(s):
+    topn = {m: mode_word(2, count=4) for m in range(3)}
+    x = configure(s, 0, modes=topn, weights=showers.load_weights())
+    s.at(x + 2, 1)
+    s.write(IRQ_ENABLE, 0x4)
+    k = x + 6
+    t = CYCLES * k + 4
+    while not scrub_clear(1, 100, t, 16):
+        t += CYCLES
+    k = t // CYCLES
+    s.command("V", k, 4, 1, 100, 3)
+    s.command("V", k, 4, 1, 100, 17)
+    x2 = configure(s, k + 2, bank=False, modes=encoder_modes(s))
+    x3 = configure(s, x2 + 20, bank=False, modes=topn)
+    s.stream(x - 5, x3 + 20, range(3), batch_source(s, 32))
+    end = x3 + 30
+    s.at(end - 2, 2)
+    s.read(COUNTER["WERR_UNCORR"])
+    s.read(WERR_INFO)
+    s.read(IRQ_STATUS, 0x4)
+    s.irq(end - 3)
+    s.read(0x800 + 4 * 99)
+    s.write(IRQ_STATUS, 0x4)
+    s.read(WERR_INFO)
+    s.command("Q", end)
+
+
+def case_fixed_latency_100k(s):
+    modes = {0: mode_word(1), 1: mode_word(2, count=4), 2: mode_word(3, threshold=60)}
+    x = configure(s, 0, modes=modes, weights=showers.load_weights(), quotas={2: quota_word(2, 2, 1)})
+    length = 100000
+    source = batch_source(s, 4096)
+    realign, loss, bcr = x + 30000, x + 60000, x + 45000
+    s.bcr(bcr, 5, 0)
+    s.at(realign, 4)
+    s.write(CTRL, 1 << 1)
+    for k in range(x - 5, x + length):
+        for m in range(3):
+            if m == 2 and loss <= k < loss + 40:
+                continue
+            if m == 1 and realign <= k < realign + 2:
+                continue
+            s.frame(k, 1 if not (m == 1 and k >= realign) else 5, m, source(k, m))
+    end = x + length + 12
+    quiet_reads(s, end - 2)
+    s.command("Q", end)
+
+
+def case_strobe_errors(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    source = batch_source(s, 32)
+    s.stream(x - 5, x + 20, range(3), source)
+    for k, phase in ((x + 5, 4), (x + 6, 4), (x + 9, 2), (x + 12, 8)):
+        s.command("S", k, phase)
+    relock = x + 22
+    for k in range(relock, relock + 3):
+        s.command("S", k, 5)
+        if k > relock:
+            s.command("N", k)
+    back = relock + 12
+    for k in range(relock + 3, back - 2):
+        s.command("S", k, 5)
+        s.command("N", k)
+    s.segments.append((back + 1, back + 2))
+    s.stream(back + 1, back + 30, range(3), source)
+    s.at(back + 28, 2)
+    s.read(COUNTER["STROBE_ERR"])
+    s.read(IRQ_STATUS, 0x2)
+    s.command("Q", back + 32)
+
+
+def sweep_case(s):
+    n, lanes = s.n_modules, s.n_lanes
+    encoder = {m: mode_word(1 if 1 + 2 * (m + 1) <= lanes else 0) for m in range(n)}
+    x = configure(s, 0, modes=encoder, weights=showers.load_weights())
+
+    # second half: module 0 in threshold mode, the rest encoder while the lanes allow
+    mixed, quotas = {0: mode_word(3, threshold=THRESHOLD)}, {0: quota_word(2, lanes - 1, 1)}
+    used = 3
+    for m in range(1, n):
+        mixed[m] = mode_word(1 if used + 2 <= lanes else 0)
+        used += 2 if used + 2 <= lanes else 0
+    x2 = configure(s, x + 25, modes=mixed, quotas=quotas, bank=False)
+    patterns = [row_pattern((3, 2, 0)), row_pattern((15, 16, 16)), 0, row_pattern((1, 0, 1))]
+    source = batch_source(s, 32)
+    pattern = threshold_source(s, patterns)
+    s.stream(x - 5, x2 + 40, range(n), lambda k, m: pattern(k, m) if m == 0 and k >= x2 - 1 else source(k, m))
+    end = x2 + 60
+    quiet_reads(s, end - 2)
+    s.command("Q", end)
+
+
+CASES = {
+    "enc_showers": (3, 7, 11, case_enc_showers),
+    "enc_latency_6": (3, 7, 12, latency_case(6)),
+    "enc_latency_16": (3, 7, 13, latency_case(16)),
+    "full_scale": (3, 7, 14, case_full_scale),
+    "link_errors": (3, 7, 15, case_link_errors),
+    "delay_sweep": (3, 7, 16, case_delay_sweep),
+    "bcr_in_flight": (3, 7, 17, case_bcr_in_flight),
+    "reset_mid_traffic": (3, 7, 18, case_reset_mid_traffic),
+    "bank_swap_dense": (3, 7, 19, case_bank_swap_dense),
+    "apb_around_swap": (3, 7, 20, case_apb_around_swap),
+    "thr_entries": (3, 7, 21, case_thr_entries),
+    "thr_mixed": (3, 7, 22, case_thr_mixed),
+    "thr_lanes_4": (3, 4, 23, case_thr_lanes),
+    "thr_lanes_8": (3, 8, 24, case_thr_lanes),
+    "thr_flood": (3, 7, 25, case_thr_flood),
+    "thr_flood_quota": (3, 7, 26, case_thr_flood_quota),
+    "thr_mode_change": (3, 7, 27, case_thr_mode_change),
+    "latency_8_to_6": (3, 7, 28, latency_change_case(8, 6)),
+    "latency_6_to_16": (3, 7, 29, latency_change_case(6, 16)),
+    "back_to_back_swaps": (3, 7, 30, case_back_to_back_swaps),
+    "refused_swaps": (3, 7, 31, case_refused_swaps),
+    "swap_while_busy": (3, 7, 32, case_swap_while_busy),
+    "topn": (3, 7, 33, case_topn),
+    "registers": (3, 7, 34, case_registers),
+    "registers_m2": (2, 5, 35, case_registers),
+    "tmr_upsets": (3, 7, 36, case_tmr_upsets),
+    "double_bit": (3, 7, 37, case_double_bit),
+    "fixed_latency_100k": (3, 7, 38, case_fixed_latency_100k),
+    "strobe_errors": (3, 7, 39, case_strobe_errors),
+}
+for _modules in range(1, 4):
+    for _lanes in range(4, 9):
+        CASES["sweep_m%d_l%d" % (_modules, _lanes)] = (_modules, _lanes, 100 + 10 * _modules + _lanes, sweep_case)
+
+
+# OUTPUT
+def build(name, seed=None):
+    n_modules, n_lanes, default_seed, function = CASES[name]
+    scenario = Scenario(n_modules, n_lanes, default_seed if seed is None else seed)
+    function(scenario)
+    last = scenario.cursor // CYCLES + 3
+    scenario.commands = [("Q", max(c[1], last)) if c[0] == "Q" else c for c in scenario.commands]
+    model = vm.Model(n_modules, n_lanes)
+    expect = model.run(scenario.commands)
+    refused = [swap for swap in model.swap_log if swap[1]]
+    if refused and name != "refused_swaps":
+        raise ValueError("%s: swaps refused by the model: %s" % (name, refused))
+    return scenario, model, expect
+
+
+def stimulus_lines(scenario):
+    lines = ["P %d %d" % (scenario.n_modules, scenario.n_lanes)]
+    for command in scenario.commands:
+        kind = command[0]
+        if kind == "F":
+            _, k, p, m, gaps, words = command
+            lines.append("F %d %d %d %d %s" % (k, p, m, gaps, " ".join("%016x" % w for w in words)))
+        elif kind == "J":
+            lines.append("J %d %d %d %016x" % command[1:])
+        elif kind == "W":
+            lines.append("W %d %d %03x %08x" % command[1:])
+        elif kind == "R":
+            lines.append("R %d %d %03x" % command[1:4])
+        elif kind in ("B", "S", "U"):
+            lines.append("%s %d %d" % command)
+        elif kind in ("N", "Q"):
+            lines.append("%s %d" % command)
+        elif kind == "X":
+            lines.append("X %d %d %d" % command[1:])
+        elif kind == "V":
+            lines.append("V %d %d %d %d %d" % command[1:])
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("name", nargs="?")
+    parser.add_argument("--list", action="store_true")
+    parser.add_argument("--seed", type=int)
+    parser.add_argument("--out")
+    args = parser.parse_args()
+    if args.list:
+        for name, (n_modules, n_lanes, _, _) in CASES.items():
+            print(name, n_modules, n_lanes)
+        return
+    if not args.name or not args.out or args.name not in CASES:
+        parser.error("give a case name from --list and --out")
+    scenario, model, expect = build(args.name, args.seed)
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, "stim.txt"), "w") as handle:
+        handle.write("\n".join(stimulus_lines(scenario)) + "\n")
+    with open(os.path.join(args.out, "expect.txt"), "w") as handle:
+        handle.write("\n".join(expect) + "\n")
+    notes = model.notes
+    print("%s: %d stimulus lines, %d expectation lines, %d fixed records checked" % (
+        args.name, len(scenario.commands) + 1, len(expect), notes["fixed_checked"]))
+    if notes["flip_to_fix"]:
+        gap = max(notes["scrub_worst_gap"], notes["flip_to_fix"]) / CYCLES
+        print("worst scrub gap per word: %.1f crossings (limit 256)" % gap)
+        if gap >= 256:
+            sys.exit("scrub gap above the limit")
+    if notes["over_demand"]:
+        print("utilization over demand: %.4f over %d crossings" % (
+            notes["pool_used"] / notes["pool_words"], notes["over_demand"]))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,187 @@
+"""Checks of the reference model against values worked out by hand from the specification."""
+
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import float_encoder  # noqa: E402
+import showers  # noqa: E402
+import vae_model as vm  # noqa: E402
+
+
+def crc_bitwise(bits):
+    """CRC-8, polynomial 0x07, one message bit at a time, MSB first."""
+    crc = 0
+    for bit in bits:
+        feedback = ((crc >> 7) & 1) ^ bit
+        crc = (crc << 1) & 0xFF
+        if feedback:
+            crc ^= 0x07
+    return crc
+
+
+def test_crc_of_fixed_frame():
+    codes = [(5 * i + 3) % 128 for i in range(48)]
+    words = vm.build_frame(0x123, codes, reserved=0xABC)
+    frame = vm.words_frame(words)
+    bits = [(frame >> b) & 1 for b in range(383, 343, -1)] + [(frame >> b) & 1 for b in range(335, -1, -1)]
+    assert len(bits) == 376
+    assert (frame >> 336) & 0xFF == crc_bitwise(bits)
+    assert words[0] >> 48 == 0xA5C3
+    assert (frame >> 356) & 0xFFF == 0x123
+
+
+def test_crc_single_byte():
+    # 0x01 through polynomial 0x07 gives 0x07, and 0x80 gives 0x89
+    assert crc_bitwise([0, 0, 0, 0, 0, 0, 0, 1]) == 0x07
+    assert crc_bitwise([1, 0, 0, 0, 0, 0, 0, 0]) == 0x89
+
+
+def test_decode_table():
+    assert [vm.decode(c) for c in range(8)] == list(range(8))
+    assert vm.decode(0b0001000) == 8
+    assert vm.decode(0b0001111) == 15
+    assert vm.decode(0b0010000) == 16
+    assert vm.decode(0b0010001) == 18
+    assert vm.decode(0b1111111) == 15 << 14
+    assert vm.decode(0b0101011) == 11 << 4
+
+
+def test_reencode_rounds_down():
+    assert vm.encode_value(7) == 7
+    assert vm.encode_value(8) == 0b0001000
+    assert vm.encode_value(17) == 0b0010000
+    assert vm.encode_value(255) == 0b0101111
+    for value in range(256):
+        assert vm.decode(vm.encode_value(value)) <= value
+
+
+def test_calibrate_saturates():
+    cells = vm.calibrate([127, 8, 3], [255, 200, 128], [0, 7, 7])
+    assert list(cells) == [255, 12, 3]
+
+
+def test_conv_and_dense_by_hand():
+    weights = {"wc": np.zeros((4, 3, 3), dtype=np.int64), "bc": np.array([-5, 0, 0, 0]),
+               "wd": np.zeros((16, 48), dtype=np.int64), "bd": np.zeros(16, dtype=np.int64), "sc": 1, "sd": 2}
+    weights["wc"][0] = [[1, 2, 3], [4, 5, 6], [7, 8, 9]]
+    cells = np.zeros(48, dtype=np.int64)
+    cells[0], cells[1], cells[8], cells[9] = 10, 20, 30, 40
+    # position (0, 0) sees cells (r, c) = (2i+u-1, 2j+v-1), so cells 0, 1, 8, 9 meet taps (1,1), (1,2), (2,1), (2,2)
+    acc = -5 + 5 * 10 + 6 * 20 + 8 * 30 + 9 * 40
+    assert vm.conv_acc(cells.reshape(1, 48), weights)[0][0] == acc
+    act = min(255, (acc + 1) >> 1)
+    assert act == 255
+    # position (0, 1) sees cell 1 at tap (1, 0) and cell 9 at tap (2, 0)
+    acc01 = -5 + 4 * 20 + 7 * 40
+    assert vm.conv_acc(cells.reshape(1, 48), weights)[0][1] == acc01
+    weights["wd"][3][0] = -1
+    weights["wd"][3][1] = 1
+    weights["bd"][3] = 2
+    dense = 2 - act + (acc01 + 1) // 2
+    latents = vm.encode_batch(cells, weights)[0]
+    assert latents[3] == max(-8, min(7, (dense + 2) >> 2))
+    assert latents[0] == 0
+
+
+def test_weight_packing_round_trip():
+    rng = np.random.default_rng(3)
+    weights = {"wc": rng.integers(-32, 32, (4, 3, 3)), "bc": rng.integers(-32768, 32768, 4),
+               "wd": rng.integers(-32, 32, (16, 48)), "bd": rng.integers(-32768, 32768, 16), "sc": 5, "sd": 11}
+    words = vm.pack_weights(**weights)
+    assert len(words) == 163
+    back = vm.unpack_weights(words)
+    for name in ("wc", "bc", "wd", "bd"):
+        assert np.array_equal(back[name], np.asarray(weights[name]))
+    assert (back["sc"], back["sd"]) == (5, 11)
+    # weight t = 16o + 4f + j of slice k is wd[o][12f + 4k + j]: o = 0, f = 0, k = 1, j = 1 sits in word 48, bits 11:6
+    assert vm.signed(words[48] >> 6, 6) == weights["wd"][0][5]
+
+
+def test_topn_order_and_packing():
+    cells = np.zeros(48, dtype=np.int64)
+    cells[[3, 10, 20, 30]] = [50, 200, 50, 7]
+    entries = vm.topn_entries(cells, 4)
+    assert [e >> 7 for e in entries] == [10, 3, 20, 30]
+    assert entries[0] & 0x7F == vm.encode_value(200)
+    words = vm.topn_words(entries, 4)
+    assert len(words) == 2
+    assert words[0] & 0x1FFF == entries[0]
+    assert (words[0] >> 26) | ((words[1] & 0x1) << 6) == entries[2] & 0x7F
+
+
+def test_drr_long_run_shares():
+    # a pool of seven lanes, three flooding modules with g = 2 and q = 3, 1, 1: one word a crossing beyond the guarantees
+    allocator = vm.Allocator(3)
+    quotas = [(2, 7, 3), (2, 7, 1), (2, 7, 1)]
+    beyond = [0, 0, 0]
+    for _ in range(3000):
+        grant = allocator.allocate(7, [100, 100, 100], quotas, [True, True, True])
+        assert sum(grant) == 7 and min(grant) >= 2
+        beyond = [total + a - 2 for total, a in zip(beyond, grant)]
+    assert beyond == [1800, 600, 600], beyond
+
+
+def test_fill_takes_the_rest_when_the_pool_exceeds_the_quanta():
+    # with R = 6 above the sum of the quanta, the fill hands the spare word to the module at the pointer
+    allocator = vm.Allocator(3)
+    grant = allocator.allocate(6, [100, 100, 100], [(0, 6, 3), (0, 6, 1), (0, 6, 1)], [True, True, True])
+    assert grant == [4, 1, 1]
+
+
+def test_guarantee_and_fill():
+    allocator = vm.Allocator(3)
+    grant = allocator.allocate(6, [1, 10, 0], [(2, 6, 1), (2, 3, 1), (2, 6, 1)], [True, True, True])
+    assert grant == [1, 3, 0]
+
+
+def test_checks_order():
+    settings = vm.Settings(3, 7)
+    assert vm.check_settings(settings, 3, 7) == 0
+    settings.mode[0] = 2 | (7 << 4)
+    settings.mode[1] = 2 | (7 << 4)
+    settings.mode[2] = 3
+    settings.quota[2] = 0 | (6 << 4) | (1 << 8)
+    assert vm.check_settings(settings, 3, 7) == 2
+    settings.latency = 17
+    settings.quota[2] = 2 | (6 << 4) | (1 << 8)
+    settings.mode[1] = 0
+    assert vm.check_settings(settings, 3, 7) == 7
+
+
+def test_float_matches_onnxruntime():
+    weights = showers.load_weights()
+    rng = np.random.default_rng(5)
+    _, cells = showers.shower_cells(rng, 300)
+    cells = np.concatenate([cells, rng.integers(0, 256, (100, 48))])
+    worst, ok = float_encoder.cross_check(cells, weights)
+    print("float versus onnxruntime, worst relative difference: %.2e" % worst)
+    assert ok
+
+
+def test_shower_accuracy():
+    share, rails, latent_share = showers.accuracy(showers.load_weights(), count=10000)
+    print("showers with all latents within 1 LSB: %.2f%%, latents at the rails: %.2f%%" % (100 * share, 100 * rails))
+    assert share >= 0.99
+
+
+def test_small_case_runs():
+    import gen_case
+    _, model, expect = gen_case.build("enc_latency_6")
+    assert any(line.startswith("L ") for line in expect)
+    assert model.notes["fixed_checked"] > 0
+
+
+if __name__ == "__main__":
+    failed = 0
+    for name, function in sorted(globals().items()):
+        if name.startswith("test_") and callable(function):
+            try:
+                function()
+                print("PASS", name)
+            except Exception as error:  # report every failure, then fail the run
+                failed += 1
+                print("FAIL", name, repr(error))
+    sys.exit(1 if failed else 0)
