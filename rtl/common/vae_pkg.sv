@@ -243,4 +243,143 @@ package vae_pkg;
     return {exponent, mantissa};
   endfunction
 
+  // SECDED CODE
+  // Hsiao (39,32) column of each data bit: 32 of the 35 weight-3 patterns, leaving out 7'h07,
+  // 7'h38 and 7'h43 so that every check bit covers 13 or 14 data bits.
+  // verilog_format: off
+  parameter logic [CHECK_W-1:0] SECDED_COLUMN[WORD_W] = '{
+      7'h0B, 7'h0D, 7'h0E, 7'h13, 7'h15, 7'h16, 7'h19, 7'h1A,
+      7'h1C, 7'h23, 7'h25, 7'h26, 7'h29, 7'h2A, 7'h2C, 7'h31,
+      7'h32, 7'h34, 7'h45, 7'h46, 7'h49, 7'h4A, 7'h4C, 7'h51,
+      7'h52, 7'h54, 7'h58, 7'h61, 7'h62, 7'h64, 7'h68, 7'h70
+  };
+  // verilog_format: on
+
+  // INPUT UNIT
+  parameter int unsigned CRC_W = 8;
+  parameter int unsigned FRAME_WORD_W = 3;
+  parameter int unsigned SLOT_W = 3;
+  parameter int unsigned PRODUCT_W = LIN_W + CAL_W;
+
+  // aligner control of one module
+  typedef struct packed {
+    logic locked;
+    logic [FRAME_WORD_W-1:0] word;  // index of the next word within the frame
+    logic [COUNT_W-1:0] streak;  // good frames while searching, bad frames while locked
+    logic sync_ok;
+    logic [CRC_W-1:0] crc;
+    logic [CRC_W-1:0] crc_rx;
+    logic crc_err;
+    logic lock_loss;
+  } align_state_t;
+
+  // delay-line control and BX check of one module
+  typedef struct packed {
+    logic [DELAY_SLOTS-1:0] valid;
+    logic [COUNT_W-1:0] mismatches;
+    logic misaligned;
+    logic masked;
+    logic bx_mismatch;
+  } line_state_t;
+
+  // ENCODER
+  parameter int unsigned T_CONV = 5;  // cell beat to activation beat
+  parameter int unsigned T_DENSE = 6;  // last activation beat to record beat
+  parameter int unsigned WEIGHT_PRODUCT_W = CELL_W + WEIGHT_W;
+
+  // signed weight times unsigned cell or activation, exact in WEIGHT_PRODUCT_W bits
+  function automatic logic signed [WEIGHT_PRODUCT_W-1:0] weight_product(
+      input logic [WEIGHT_W-1:0] weight, input logic [CELL_W-1:0] value);
+    logic signed [WEIGHT_PRODUCT_W-1:0] weight_ext;
+    logic signed [WEIGHT_PRODUCT_W-1:0] value_ext;
+    weight_ext = $signed({{CELL_W{weight[WEIGHT_W-1]}}, weight});
+    value_ext = $signed({{WEIGHT_W{1'b0}}, value});
+    return weight_ext * value_ext;
+  endfunction
+
+  // half of the rounding step before a right shift, zero for no shift
+  function automatic logic [BIAS_W-2:0] round_offset(input logic [SHIFT_W-1:0] shift);
+    logic [BIAS_W-2:0] offset;
+    offset = '0;
+    if (shift != '0) offset[shift-1'b1] = 1'b1;
+    return offset;
+  endfunction
+
+  // OUTPUT SCHEDULER
+  parameter int unsigned POOL_MAX = MAX_LANES - 1;
+  parameter int unsigned POOL_W = 3;
+  parameter int unsigned RING_IDX_W = 4;
+  parameter int unsigned PTR_W = REGION_W + 1;  // region pointer with wrap bit
+  parameter int unsigned QUEUE_W = DESC_W + 1;  // descriptor pointer with wrap bit
+  parameter int unsigned ENTRY_COUNT_W = 6;
+  parameter int unsigned BANK_SEL_W = 4;
+  parameter int unsigned BANK_ROWS = REGION_ENTRIES / TBUF_BANKS;
+  parameter int unsigned CANDIDATES = 4;
+  parameter int unsigned CAND_W = 2;
+  parameter int unsigned PAYLOAD_W = 5;
+  parameter int unsigned READ_SRC_W = 2;
+
+  // build phases of the crossing being prepared
+  parameter int unsigned PH_SCAN = 0;
+  parameter int unsigned PH_FETCH = 1;
+  parameter int unsigned PH_PLAN = 2;
+  parameter int unsigned PH_FILL = 4;
+  parameter int unsigned PH_EXTRA = 5;
+  parameter int unsigned PH_READ_FIRST = 3;  // module m reads its window in phase 3 + m
+  parameter int unsigned PH_READ_EXTRA = 6;  // extra reads in phases 6 and 7
+  parameter int unsigned PH_COMMIT = 8;
+
+  typedef struct packed {
+    logic valid;
+    crossing_t due;
+    crossing_t crossing;
+    logic masked;
+    logic werr;
+    mode_e mode;
+  } ring_ctrl_t;
+
+  typedef struct packed {
+    logic valid;
+    crossing_t due;
+    crossing_t crossing;
+    bx_t bx;
+  } xring_t;
+
+  // threshold record descriptor, the module sum is kept beside it as data
+  typedef struct packed {
+    logic [PTR_W-1:0] start;
+    logic [ENTRY_COUNT_W-1:0] count;
+    crossing_t crossing;
+    bx_t bx;
+    crossing_t deadline;
+    logic [RECORD_WORDS_W-1:0] remaining;
+  } th_desc_t;
+
+  typedef enum logic [1:0] {
+    TH_NONE = 2'd0,
+    TH_HEAD0 = 2'd1,
+    TH_HEAD1 = 2'd2,
+    TH_PAYLOAD = 2'd3
+  } th_kind_e;
+
+  // one threshold word of a module's send list
+  typedef struct packed {
+    th_kind_e kind;
+    logic [CAND_W-1:0] record;
+    logic [PAYLOAD_W-1:0] payload;
+    logic [REGION_W-1:0] offset;
+  } th_word_t;
+
+  // DRR state of one module while a crossing is allocated
+  typedef struct packed {
+    logic [POOL_W-1:0] granted;
+    logic [DEFICIT_W-1:0] deficit;
+    logic in_turn;
+  } drr_mod_t;
+
+  function automatic logic [RECORD_WORDS_W-1:0] record_words(
+      input logic [ENTRY_COUNT_W-1:0] count);
+    return RECORD_WORDS_W'(2) + RECORD_WORDS_W'((count + 1) >> 1);
+  endfunction
+
 endpackage

@@ -1,0 +1,32 @@
+#!/usr/bin/env bash
+# Builds the SECDED encoder and decoder testbench with Verilator and runs it on fixed seeds.
+set -euo pipefail
+
+HERE="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
+RTL="$(cd "${HERE}/../../../rtl" && pwd)"
+BUILD="${BUILD:-${TMPDIR:-/tmp}/vae_unit_secded}"
+SEEDS=(1 2)
+
+mkdir -p "${BUILD}"
+
+verilator --binary --timing --assert -j 2 \
+  --x-initial unique --x-assign unique -Wno-fatal \
+  --top-module tb_secded --Mdir "${BUILD}/obj" \
+  "${RTL}/common/vae_pkg.sv" \
+  "${RTL}/common/vae_secded_enc.sv" \
+  "${RTL}/common/vae_secded_dec.sv" \
+  "${HERE}/tb_secded.sv" > "${BUILD}/build.log" 2>&1 || {
+  tail -n 40 "${BUILD}/build.log"
+  echo "FAIL: build"
+  exit 1
+}
+
+for seed in "${SEEDS[@]}"; do
+  echo "seed ${seed}"
+  "${BUILD}/obj/Vtb_secded" +verilator+rand+reset+2 "+verilator+seed+${seed}" "+seed=${seed}" \
+    | tee "${BUILD}/seed${seed}.log"
+  grep -q '^PASS' "${BUILD}/seed${seed}.log" || {
+    echo "FAIL: seed ${seed}"
+    exit 1
+  }
+done
