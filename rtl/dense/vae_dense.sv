@@ -2,22 +2,215 @@
 module vae_dense
   import vae_pkg::*;
 (
-  input  logic                                                  i_clk,
-  input  logic                                                  i_rst_n,
-  input  logic                                                  i_flush,
-  input  tag_t                                                  i_tag,
-  input  werr_t                                                 i_werr,
-  input  logic        [CELLS_PER_CYCLE-1:0][CELL_W-1:0]         i_act,
-  output logic                                                  o_wt_req,
-  output logic                                                  o_wt_req_bank,
-  output logic        [                1:0]                     o_wt_req_slice,
-  input  logic        [DENSE_SLICE_WEIGHTS-1:0][WEIGHT_W-1:0]   i_wt_slice,
-  input  werr_t                                                 i_wt_slice_err,
-  input  dense_bias_t [                1:0]                     i_bias,
-  input  werr_t       [                1:0]                     i_bias_err,
-  output tag_t                                                  o_rec_tag,
-  output werr_t                                                 o_rec_werr,
-  output logic        [LATENTS-1:0][LATENT_W-1:0]               o_latents,
-  output logic                                                  o_seu_global
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  logic                                                i_flush,
+    input  tag_t                                                i_tag,
+    input  werr_t                                               i_werr,
+    input  logic        [    CELLS_PER_CYCLE-1:0][  CELL_W-1:0] i_act,
+    output logic                                                o_wt_req,
+    output logic                                                o_wt_req_bank,
+    output logic        [                    1:0]               o_wt_req_slice,
+    input  logic        [DENSE_SLICE_WEIGHTS-1:0][WEIGHT_W-1:0] i_wt_slice,
+    input  werr_t                                               i_wt_slice_err,
+    input  dense_bias_t [                    1:0]               i_bias,
+    input  werr_t       [                    1:0]               i_bias_err,
+    output tag_t                                                o_rec_tag,
+    output werr_t                                               o_rec_werr,
+    output logic        [            LATENTS-1:0][LATENT_W-1:0] o_latents,
+    output logic                                                o_seu_global
 );
+
+  localparam int unsigned GROUPS = 4;
+  localparam int unsigned GROUP_SIZE = CELLS_PER_CYCLE / GROUPS;
+  localparam int unsigned PARTIAL_W = WEIGHT_PRODUCT_W + 2;
+  localparam int unsigned START_W = BIAS_W + 1;
+  localparam int unsigned STAGE_W = $bits(werr_t) + $bits(tag_t);
+
+  // stage holding each step, the record register is the last
+  localparam int unsigned ST_WEIGHT = DENSE_WT_LAT;
+  localparam int unsigned ST_PRODUCT = ST_WEIGHT + 1;
+  localparam int unsigned ST_PARTIAL = ST_PRODUCT + 1;
+  localparam int unsigned ST_ACC = ST_PARTIAL + 1;
+  localparam int unsigned ST_RECORD = ST_ACC + 1;
+
+  if (ST_RECORD != T_DENSE) begin : g_latency_check
+    $error("vae_dense: pipeline depth %0d differs from T_DENSE", ST_RECORD);
+  end
+
+  // WEIGHT REQUEST
+  assign o_wt_req = i_tag.valid;
+  assign o_wt_req_bank = i_tag.bank;
+  assign o_wt_req_slice = i_tag.slot_cycle;
+
+  // TAG PIPELINE
+  tag_t  [ST_RECORD:1] stage_tag;
+  werr_t [ST_RECORD:1] stage_werr;
+  logic  [ST_RECORD:1] stage_mismatch;
+  logic                record_last;
+
+  assign record_last = stage_tag[ST_ACC].valid
+      && stage_tag[ST_ACC].slot_cycle == 2'(SLOT_CYCLES - 1);
+
+  for (genvar s = 1; s <= ST_RECORD; s++) begin : g_stage
+    logic [STAGE_W-1:0] stage_d;
+
+    if (s == 1) begin : g_first
+      assign stage_d = (i_flush || !i_tag.valid) ? '0 : {i_werr, i_tag};
+    end else if (s == ST_PRODUCT) begin : g_weight_err
+      // slice and bias flags of the bank join here, where the slice arrives
+      werr_t weight_err;
+      assign weight_err = i_wt_slice_err | i_bias_err[stage_tag[s-1].bank];
+      assign stage_d = (i_flush || !stage_tag[s-1].valid) ? '0
+          : {stage_werr[s-1] | weight_err, stage_tag[s-1]};
+    end else if (s == ST_ACC) begin : g_werr_or
+      werr_t werr_sum;
+      assign werr_sum = (stage_tag[s-1].slot_cycle == 2'd0) ? stage_werr[s-1]
+          : stage_werr[s] | stage_werr[s-1];
+      assign stage_d = (i_flush || !stage_tag[s-1].valid) ? '0 : {werr_sum, stage_tag[s-1]};
+    end else if (s == ST_RECORD) begin : g_record
+      assign stage_d = (i_flush || !record_last) ? '0 : {stage_werr[s-1], stage_tag[s-1]};
+    end else begin : g_next
+      assign stage_d = i_flush ? '0 : {stage_werr[s-1], stage_tag[s-1]};
+    end
+
+    vae_tmr_reg #(
+        .WIDTH(STAGE_W)
+    ) u_tag (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_load    (1'b1),
+        .i_d       (stage_d),
+        .o_q       ({stage_werr[s], stage_tag[s]}),
+        .o_mismatch(stage_mismatch[s])
+    );
+  end
+
+  assign o_rec_tag = stage_tag[ST_RECORD];
+  assign o_rec_werr = stage_werr[ST_RECORD];
+  assign o_seu_global = |stage_mismatch;
+
+  // ACTIVATION DELAY
+  // The activations wait here for the slice requested on their arrival.
+  logic [ST_WEIGHT:1][CELLS_PER_CYCLE-1:0][CELL_W-1:0] act_r;
+
+  always_ff @(posedge i_clk) begin
+    act_r[1] <= i_act;
+    for (int unsigned s = 2; s <= ST_WEIGHT; s++) begin
+      act_r[s] <= act_r[s-1];
+    end
+  end
+
+  // MULTIPLY
+  logic signed [WEIGHT_PRODUCT_W-1:0] product_r[LATENTS][CELLS_PER_CYCLE];
+  logic signed [START_W-1:0] start_product_r[LATENTS];
+  logic [SHIFT_W-1:0] shift_product_r;
+  dense_bias_t bias;
+
+  assign bias = i_bias[stage_tag[ST_WEIGHT].bank];
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned o = 0; o < LATENTS; o++) begin
+      for (int unsigned p = 0; p < CELLS_PER_CYCLE; p++) begin
+        product_r[o][p] <= weight_product(i_wt_slice[CELLS_PER_CYCLE*o+p], act_r[ST_WEIGHT][p]);
+      end
+      start_product_r[o] <= $signed(
+          {bias.bias[o][BIAS_W-1], bias.bias[o]} + START_W'(round_offset(bias.shift))
+      );
+    end
+    shift_product_r <= bias.shift;
+  end
+
+  // PARTIAL SUMS
+  logic signed [PARTIAL_W-1:0] partial_r[LATENTS][GROUPS];
+  logic signed [START_W-1:0] start_partial_r[LATENTS];
+  logic [SHIFT_W-1:0] shift_partial_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int unsigned o = 0; o < LATENTS; o++) begin
+      for (int unsigned g = 0; g < GROUPS; g++) begin
+        partial_r[o][g] <= PARTIAL_W'(product_r[o][GROUP_SIZE*g])
+            + PARTIAL_W'(product_r[o][GROUP_SIZE*g+1]) + PARTIAL_W'(product_r[o][GROUP_SIZE*g+2])
+            + PARTIAL_W'(product_r[o][GROUP_SIZE*g+3]);
+      end
+    end
+    start_partial_r <= start_product_r;
+    shift_partial_r <= shift_product_r;
+  end
+
+  // ACCUMULATE
+  logic signed [DENSE_ACC_W-1:0] acc_r[LATENTS];
+  logic [SHIFT_W-1:0] shift_acc_r;
+
+  always_ff @(posedge i_clk) begin
+    if (stage_tag[ST_PARTIAL].valid) begin
+      for (int unsigned o = 0; o < LATENTS; o++) begin
+        acc_r[o] <= ((stage_tag[ST_PARTIAL].slot_cycle == 2'd0) ?
+            DENSE_ACC_W'(start_partial_r[o]) : acc_r[o]) + DENSE_ACC_W'(partial_r[o][0])
+            + DENSE_ACC_W'(partial_r[o][1]) + DENSE_ACC_W'(partial_r[o][2])
+            + DENSE_ACC_W'(partial_r[o][3]);
+      end
+      shift_acc_r <= shift_partial_r;
+    end
+  end
+
+  // LATENTS
+  // The rounding offset started the sum, so only the shift and the clamp remain.
+  logic signed [DENSE_ACC_W-1:0] shifted[LATENTS];
+  logic [LATENTS-1:0] in_range;
+  logic keep;
+
+  assign keep = stage_tag[ST_ACC].mode == MODE_ENCODER && !stage_tag[ST_ACC].masked
+      && !stage_werr[ST_ACC].dbe;
+
+  always_comb begin
+    for (int unsigned o = 0; o < LATENTS; o++) begin
+      shifted[o] = acc_r[o] >>> shift_acc_r;
+      in_range[o] = shifted[o][DENSE_ACC_W-1:LATENT_W-1] == '0
+          || shifted[o][DENSE_ACC_W-1:LATENT_W-1] == '1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (record_last) begin
+      for (int unsigned o = 0; o < LATENTS; o++) begin
+        if (!keep) o_latents[o] <= '0;
+        else if (in_range[o]) o_latents[o] <= shifted[o][LATENT_W-1:0];
+        else
+          o_latents[o] <= {
+            shifted[o][DENSE_ACC_W-1], {(LATENT_W - 1) {!shifted[o][DENSE_ACC_W-1]}}
+          };
+      end
+    end
+  end
+
+  // ASSERTIONS
+  a_beat_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tag.valid && i_tag.slot_cycle != 2'd0 |-> stage_tag[1].valid
+      && stage_tag[1].mod == i_tag.mod && stage_tag[1].slot_cycle == i_tag.slot_cycle - 2'd1);
+  a_slice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wt_req |-> o_wt_req_slice < 2'(SLOT_CYCLES));
+  a_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_flush |=> !stage_tag[1].valid && !o_rec_tag.valid);
+  a_record_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rec_tag.valid |-> o_rec_tag.slot_cycle == 2'(SLOT_CYCLES - 1));
+  a_record_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      i_tag.valid && i_tag.slot_cycle == 2'(SLOT_CYCLES - 1) |-> ##T_DENSE
+      o_rec_tag == $past(
+      i_tag, T_DENSE
+  ));
+  a_record_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_tag.valid |=> !o_rec_tag.valid);
+  a_latents_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rec_tag.valid && (o_rec_tag.mode != MODE_ENCODER || o_rec_tag.masked || o_rec_werr.dbe)
+      |-> o_latents == '0);
+  a_record_werr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_rec_tag.valid |-> o_rec_werr == '0);
+
 endmodule
