@@ -377,9 +377,8 @@ package vae_pkg;
     logic in_turn;
   } drr_mod_t;
 
-  function automatic logic [RECORD_WORDS_W-1:0] record_words(
-      input logic [ENTRY_COUNT_W-1:0] count);
-    return RECORD_WORDS_W'(2) + RECORD_WORDS_W'((count + 1) >> 1);
+  function automatic logic [RECORD_WORDS_W-1:0] record_words(input logic [ENTRY_COUNT_W-1:0] count);
+    return RECORD_WORDS_W'(2) + RECORD_WORDS_W'((7'(count) + 7'd1) >> 1);
   endfunction
 
 endpackage

@@ -1,0 +1,201 @@
+// No threshold word is lost or duplicated: pushed = sent + dropped + queued, and every drop is counted.
+module fv_sched_words
+  import vae_pkg::*;
+#(
+    parameter int unsigned N_MODULES = 1,
+    parameter int unsigned N_LANES   = 4
+) (
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic                      i_flush,
+    input out_cfg_t  [N_MODULES-1:0] i_out_cfg,
+    input tag_t                      i_th_tag,
+    input logic      [          4:0] i_th_count,
+    input crossing_t                 i_start_crossing
+);
+
+  // CROSSING TIMER
+  logic first_r = 1'b1;
+  logic [PHASE_W-1:0] phase_r;
+  crossing_t crossing_r;
+  tag_t tag_r;
+
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+    tag_r   <= i_th_tag;
+    if (!i_rst_n) begin
+      phase_r <= '0;
+      crossing_r <= i_start_crossing;
+    end else if (phase_r == PHASE_W'(PHASES - 1)) begin
+      phase_r <= '0;
+      crossing_r <= crossing_r + CROSS_W'(1);
+    end else begin
+      phase_r <= phase_r + PHASE_W'(1);
+    end
+  end
+
+  // ENVIRONMENT
+  // Settings pass the swap check and change only at phase 0. Beats follow
+  // the slot schedule of the crossing after their input crossing, and a
+  // flush comes only at a boundary.
+  out_cfg_t [N_MODULES-1:0] cfg_r;
+  logic [5:0] fixed_total;
+  logic [5:0] guaranteed_total;
+
+  always_ff @(posedge i_clk) cfg_r <= i_out_cfg;
+
+  always_comb begin
+    if (first_r)
+      assume (!i_rst_n);
+      else assume (i_rst_n);
+    if (!first_r && (phase_r != '0)) assume (i_out_cfg == cfg_r);
+    if (phase_r != '0) assume (!i_flush);
+    fixed_total = '0;
+    guaranteed_total = '0;
+    for (int m = 0; m < N_MODULES; m++) begin
+      fixed_total = fixed_total + 6'(fixed_words(i_out_cfg[m].mode, i_out_cfg[m].top_n));
+      if (i_out_cfg[m].mode == MODE_THRESHOLD) begin
+        guaranteed_total = guaranteed_total + 6'(i_out_cfg[m].guarantee);
+        assume (i_out_cfg[m].guarantee >= 2);
+        assume (i_out_cfg[m].guarantee <= i_out_cfg[m].cap);
+        assume (i_out_cfg[m].quantum >= 1);
+      end
+    end
+    assume (32'(fixed_total + guaranteed_total) + 1 <= N_LANES);
+
+    assume (i_th_count <= 5'(CELLS_PER_CYCLE));
+    assume (32'(i_th_tag.mod) == 32'(phase_r) / SLOT_CYCLES);
+    assume (32'(i_th_tag.slot_cycle) == 32'(phase_r) % SLOT_CYCLES);
+    assume (i_th_tag.crossing == crossing_r - CROSS_W'(1));
+    assume ($signed(i_th_tag.due - i_th_tag.crossing) >= $signed(CROSS_W'(L_MIN)));
+    assume ($signed(i_th_tag.due - i_th_tag.crossing) <= $signed(CROSS_W'(L_MAX)));
+    if (i_th_tag.slot_cycle != 2'd0) begin
+      assume (i_th_tag.valid == tag_r.valid);
+      assume (i_th_tag.mode == tag_r.mode);
+      assume (i_th_tag.masked == tag_r.masked);
+      assume (i_th_tag.due == tag_r.due);
+    end
+  end
+
+  // DESIGN
+  logic commit;
+  logic [N_MODULES-1:0][DESCRIPTORS-1:0][RECORD_WORDS_W-1:0] commit_remaining;
+  logic [MOD_W-1:0] read_mod;
+  logic [REGION_W-1:0] read_start;
+  th_desc_t [N_MODULES-1:0][DESCRIPTORS-1:0] desc;
+  logic [N_MODULES-1:0][DESCRIPTORS-1:0][SUM_W-1:0] desc_sum;
+  logic [N_MODULES-1:0][QUEUE_W-1:0] head;
+  logic [N_MODULES-1:0][QUEUE_W-1:0] tail;
+  logic [N_MODULES-1:0] push;
+  logic [N_MODULES-1:0] write_drop;
+  logic [N_MODULES-1:0][POOL_W-1:0] granted;
+  logic [N_MODULES-1:0] truncated;
+  logic [N_MODULES-1:0][DESC_W:0] trunc;
+
+  vae_tbuf #(
+      .N_MODULES(N_MODULES)
+  ) u_tbuf (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flush           (i_flush),
+      .i_th_tag          (i_th_tag),
+      .i_th_count        (i_th_count),
+      .i_th_entries      ('0),
+      .i_th_sum          ('0),
+      .i_commit          (commit),
+      .i_commit_remaining(commit_remaining),
+      .i_read_mod        (read_mod),
+      .i_read_start      (read_start),
+      .o_read_data       (),
+      .o_desc            (desc),
+      .o_desc_sum        (desc_sum),
+      .o_head            (head),
+      .o_tail            (tail),
+      .o_wp              (),
+      .o_rp              (),
+      .o_push            (push),
+      .o_write_drop      (write_drop),
+      .o_seu             (),
+      .o_seu_global      ()
+  );
+
+  vae_alloc #(
+      .N_MODULES(N_MODULES),
+      .N_LANES  (N_LANES)
+  ) u_alloc (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_run             (i_rst_n),
+      .i_phase           (phase_r),
+      .i_crossing        (crossing_r),
+      .i_flush           (i_flush),
+      .i_out_cfg         (i_out_cfg),
+      .i_desc            (desc),
+      .i_desc_sum        (desc_sum),
+      .i_head            (head),
+      .i_tail            (tail),
+      .i_write_drop      (write_drop),
+      .o_read_mod        (read_mod),
+      .o_read_start      (read_start),
+      .o_commit          (commit),
+      .o_commit_remaining(commit_remaining),
+      .o_granted         (granted),
+      .o_truncated       (truncated),
+      .o_cut             (),
+      .o_words           (),
+      .o_record          (),
+      .o_record_sum      (),
+      .o_source          (),
+      .o_trunc           (trunc),
+      .o_seu             (),
+      .o_seu_global      ()
+  );
+
+  // WORD ACCOUNTS
+  for (genvar m = 0; m < N_MODULES; m++) begin : g_account
+    logic [11:0] pushed_r;
+    logic [11:0] sent_r;
+    logic [11:0] dropped_r;
+    logic [11:0] queued;
+    logic [11:0] dropping;
+    logic [ 4:0] drops;
+
+    always_comb begin
+      queued = '0;
+      dropping = '0;
+      drops = '0;
+      for (int i = 0; i < DESCRIPTORS; i++) begin
+        logic [DESC_W-1:0] position;
+        position = DESC_W'(i) - head[m][DESC_W-1:0];
+        if (QUEUE_W'(position) < (tail[m] - head[m])) begin
+          queued = queued + 12'(desc[m][i].remaining);
+          if ((commit && u_alloc.drop_q[m][i]) || (i_flush && (desc[m][i].remaining != '0))) begin
+            dropping = dropping + 12'(desc[m][i].remaining);
+            drops = drops + 5'(1);
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        pushed_r  <= '0;
+        sent_r    <= '0;
+        dropped_r <= '0;
+      end else begin
+        pushed_r  <= pushed_r + (push[m] ? 12'(record_words(u_tbuf.total)) : '0);
+        sent_r    <= sent_r + (commit ? 12'(granted[m]) : '0);
+        dropped_r <= dropped_r + dropping;
+      end
+    end
+
+    // PROPERTY
+    always_comb begin
+      if (!first_r && i_rst_n) begin
+        assert (pushed_r == sent_r + dropped_r + queued);
+        assert (32'(trunc[m]) == 32'(drops) + 32'(write_drop[m]));
+      end
+    end
+  end
+
+endmodule

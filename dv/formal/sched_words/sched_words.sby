@@ -1,0 +1,19 @@
+[options]
+mode bmc
+depth 30
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang vae_pkg.sv vae_tmr_vote.sv vae_tmr_reg.sv fv_ram_stub.sv vae_tbuf.sv vae_alloc.sv fv_sched_words.sv --top fv_sched_words
+prep -top fv_sched_words
+
+[files]
+../../../rtl/common/vae_pkg.sv
+../../../rtl/common/vae_tmr_vote.sv
+../../../rtl/common/vae_tmr_reg.sv
+../sched_region/fv_ram_stub.sv
+../../../rtl/sched/vae_tbuf.sv
+../../../rtl/sched/vae_alloc.sv
+fv_sched_words.sv

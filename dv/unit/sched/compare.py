@@ -1,0 +1,55 @@
+#!/usr/bin/env python3
+"""Compares the logged crossings of the scheduler testbench with the model."""
+
+import sys
+
+
+def read(path):
+    lines = {}
+    with open(path) as f:
+        for line in f:
+            parts = line.split()
+            if parts:
+                lines[(parts[0], int(parts[1]))] = parts[2:]
+    return lines
+
+
+def shares(actual, n_modules, guarantee):
+    beyond = [0] * n_modules
+    for (kind, _), fields in actual.items():
+        if kind != 'L':
+            continue
+        header = int(fields[0], 16)
+        for m in range(n_modules):
+            words = (header >> (15 - 6 * m)) & 7
+            beyond[m] += max(0, words - guarantee)
+    return beyond
+
+
+def main():
+    expect_path, actual_path, label = sys.argv[1:4]
+    expected = read(expect_path)
+    actual = read(actual_path)
+    failures = 0
+    for key in sorted(expected, key=lambda k: (k[1], k[0])):
+        got = actual.get(key)
+        if got != expected[key]:
+            failures += 1
+            if failures <= 20:
+                print(f"{label}: crossing {key[1]} {key[0]}: expected {' '.join(expected[key])}")
+                print(f"{label}: crossing {key[1]} {key[0]}: actual   "
+                      f"{' '.join(got) if got else 'missing'}")
+    if len(sys.argv) > 4:
+        n_modules = int(sys.argv[4])
+        beyond = shares(actual, n_modules, 2)
+        total = sum(beyond)
+        print(f"{label}: words beyond the guarantee per module {beyond}")
+        if total == 0 or abs(beyond[0] / total - 0.6) > 0.02 or abs(beyond[1] - beyond[2]) > 2:
+            print(f"{label}: shares are not 3:1:1")
+            failures += 1
+    print(f"{label}: {len(expected)} lines compared, {failures} mismatches")
+    return 1 if failures else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
