@@ -17,14 +17,14 @@ SEED = "veronica-ae mutant draw"
 
 # unit folder, share of the 30 lines, test that runs against it
 UNITS = {
-    "common": (3, "unit:tmr"),
+    "common": (3, "unit:tmr"),  # timer and SECDED lines are given unit:timer and unit:secded
     "input": (4, "unit:input"),
     "conv": (3, "unit:encoder"),
     "dense": (3, "unit:encoder"),
     "select": (4, "unit:select"),
     "sched": (5, "unit:sched"),
     "cfg": (5, "unit:cfg"),
-    "health": (3, "top:registers"),
+    "health": (3, "unit:health"),
 }
 
 # fixed operator list, tried in this order on a drawn line
@@ -50,7 +50,7 @@ OPERATORS = [
 
 SKIP = re.compile(r"^\s*(//|input|output|logic|parameter|localparam|typedef|import|module|endmodule|"
                   r"package|endpackage|function|endfunction|assert|assume|cover|property|endproperty|"
-                  r"`|\.|\)|\(|end\b|begin\b|default:|genvar|int\b|integer\b)")
+                  r"`|\.|\)|\(|end\b|begin\b|default:|genvar|int\b|integer\b|for\b)")
 CONTROL = re.compile(r"state|valid|ptr|pointer|count|phase|crossing|deficit|turn|pending|busy|lock|mask|"
                      r"due|deadline|enable|load|flush|run|strobe|drop|trunc|bank|swap|scrub|desc|head|tail|"
                      r"alloc|sel|slot|cycle|mismatch|error|err|ready|write|read|we\b|addr", re.I)
@@ -107,17 +107,23 @@ def main():
     taken = {(row["file"], int(row["line"])) for row in existing}
     next_id = len(existing) + 1
     rows = list(existing)
+    want_control = True
     for unit, (share, test) in UNITS.items():
         pool = [row for row in candidates(unit) if (row[0], row[1]) not in taken]
         control = shuffled([row for row in pool if row[2] == "control"], unit + " control")
         data = shuffled([row for row in pool if row[2] == "data"], unit + " data")
         picked = []
         while len(picked) < share and (control or data):
-            source = control if (len(picked) % 2 == 0 and control) or not data else data
+            source = control if (want_control and control) or not data else data
             picked.append(source.pop(0))
+            want_control = not want_control
         if len(picked) < share:
             print(f"unit {unit}: only {len(picked)} candidate lines")
         for file, number, kind, name, old, new in picked:
+            if "vae_timer" in file:
+                test = "unit:timer"
+            elif "secded" in file:
+                test = "unit:secded"
             rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": number,
                          "class": kind, "operator": name, "old": old.strip(), "new": new.strip(),
                          "test": test, "waiver": ""})

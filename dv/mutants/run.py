@@ -75,7 +75,7 @@ def run_one(row, build_root, timeout):
     if lint.returncode != 0:
         return row["id"], "no-build", lint.stderr.strip().splitlines()[-1:]
     command, cwd = test_command(row["test"], tree, build)
-    env = dict(os.environ, BUILD=str(build / "work"), TMPDIR="/tmp")
+    env = dict(os.environ, BUILD=str(build / "work"), BUILD_DIR=str(build / "work"), TMPDIR="/tmp")
     try:
         proc = subprocess.run(command, cwd=cwd, env=env, capture_output=True, text=True,
                               timeout=timeout)
