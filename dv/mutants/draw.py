@@ -120,13 +120,14 @@ def main():
         if len(picked) < share:
             print(f"unit {unit}: only {len(picked)} candidate lines")
         for file, number, kind, name, old, new in picked:
+            row_test = test
             if "vae_timer" in file:
-                test = "unit:timer"
+                row_test = "unit:timer"
             elif "secded" in file:
-                test = "unit:secded"
+                row_test = "unit:secded"
             rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": file, "line": number,
                          "class": kind, "operator": name, "old": old.strip(), "new": new.strip(),
-                         "test": test, "waiver": ""})
+                         "test": row_test, "waiver": ""})
             next_id += 1
     with TABLE.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
