@@ -95,6 +95,7 @@ Testbench
 The testbench (``dv/tb``) is built by Verilator with ``N_MODULES`` and ``N_LANES`` from the ``P`` line.
 It drives its inputs one time unit after the rising edge and samples the outputs at the falling edge, so a combinational ``o_pready`` is seen in the cycle it is asserted.
 Idle link and APB cycles carry random data.
+Frames of one link may interleave through their gaps, but two words of one link in the same cycle make the case fail.
 
 Beyond the ``L``, ``Z``, ``A``, ``I`` and ``C`` lines, every case checks these rules of the specification:
 
@@ -107,7 +108,8 @@ Every complete record is compared with the next ``T`` line of its module.
 A record that stops before its last word is accepted only when the next header 0 of the module has its cut bit set, and is otherwise reported as lost words.
 A header 1 that does not follow a header 0, or a payload word outside a record, is reported as a misparsed or duplicated word.
 The pool starts after the fixed lanes of the ``M`` line.
-A case without ``M`` lines gives the pool start through its ``L`` lines instead: no threshold word is zero, so the last nonzero lane of an ``L`` line carries its last pool word, and the pool starts that many lanes earlier as the header counts give.
+Without ``M`` lines the testbench takes the pool start from each ``L`` line instead.
+No threshold word is zero, so the last nonzero lane of the line holds its last pool word, and the pool starts W - 1 lanes before it, where W is the number of pool words in the expected header.
 A crossing whose pool start is unknown while it carries pool words or an ``O`` line fails the case.
 
 Target figures are printed on lines of their own and fail the case when they miss:
@@ -128,11 +130,12 @@ Target figures are printed on lines of their own and fail the case when they mis
      - pool words sent over pool words offered in the ``O`` crossings, from the design's headers
      - at least 0.95
    * - ``FIGURE other_truncations n``
-     - truncated flags of the modules that do not flood, in the ``O`` crossings
+     - truncated flags of the modules that do not flood, in the ``O`` crossings that name the flooding module (not printed when none does)
      - 0
 
 A ``U`` command flips one bit of one copy of ``copy_r`` in a ``vae_tmr_reg`` instance at the falling edge of the clock.
 A hook module is placed into every ``vae_tmr_reg`` with ``bind`` and reaches ``copy_r`` through an upward reference, so the design carries no test port.
+Verilator accepts this second writer of a variable that an ``always_ff`` drives, while a strict tool such as slang rejects it, so the testbench builds with Verilator only.
 Each hook registers itself with the testbench package at time zero, and the testbench picks the instance, copy and bit from its seed.
 A ``V`` command inverts the bit of ``u_cfg.u_wbank.mem_r[bank][word]`` at the falling edge.
 

@@ -1,0 +1,236 @@
+"""Build the top-level testbench and run every case against the design."""
+
+import argparse
+import concurrent.futures
+import os
+import pathlib
+import re
+import subprocess
+import sys
+import time
+
+from known import summarize
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+GENERATOR = ROOT / "dv" / "model" / "gen_case.py"
+HAND_CASES = ROOT / "dv" / "tests" / "cases"
+TB_FILES = ROOT / "dv" / "tb" / "vae_tb.f"
+RTL_FILES = ROOT / "rtl" / "vae.f"
+
+# The generated C++ is large, and -O1 compiles in about two thirds of the
+# time of the default -Os.
+COMPILE_FLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
+# Each retry drops a fault injection point that the design may not have yet.
+# A case that uses a dropped point fails inside the testbench.
+BUILD_VARIANTS = [
+    [],
+    ["+define+VAE_TB_NO_WEIGHT_FLIP"],
+    ["+define+VAE_TB_NO_WEIGHT_FLIP", "+define+VAE_TB_NO_UPSET"],
+]
+
+
+def generated_names():
+    """Ask the reference model for its case names."""
+    proc = subprocess.run([sys.executable, str(GENERATOR), "--list"], cwd=ROOT,
+                          capture_output=True, text=True, check=False)
+    if proc.returncode != 0:
+        raise RuntimeError(f"gen_case.py --list failed: {proc.stderr.strip()[-300:]}")
+    names = []
+    for line in proc.stdout.splitlines():
+        fields = line.split()
+        if fields and not fields[0].startswith("#"):
+            names.append(fields[0])
+    if not names:
+        raise RuntimeError("gen_case.py --list returned no cases")
+    return names
+
+
+def case_parameters(stim):
+    """The (N_MODULES, N_LANES) pair from the P line of a stimulus file."""
+    for line in stim.read_text().splitlines():
+        fields = line.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        if fields[0] == "P" and len(fields) == 3:
+            return int(fields[1]), int(fields[2])
+        break
+    raise RuntimeError(f"{stim} does not start with a P line")
+
+
+def generate(name, out):
+    out.mkdir(parents=True, exist_ok=True)
+    proc = subprocess.run([sys.executable, str(GENERATOR), name, "--out", str(out)], cwd=ROOT,
+                          capture_output=True, text=True, check=False)
+    (out / "gen.log").write_text(proc.stdout + proc.stderr)
+    if proc.returncode != 0:
+        raise RuntimeError(f"gen_case.py failed (log {out / 'gen.log'})")
+    for needed in ("stim.txt", "expect.txt"):
+        if not (out / needed).exists():
+            raise RuntimeError(f"gen_case.py wrote no {needed}")
+    return out
+
+
+def build(pair, build_root, coverage):
+    """Verilate the testbench for one parameter pair; return (executable, note)."""
+    modules, lanes = pair
+    out = build_root / f"m{modules}_l{lanes}"
+    out.mkdir(parents=True, exist_ok=True)
+    log = out / "build.log"
+    text = ""
+    for variant in BUILD_VARIANTS:
+        command = ["verilator", "--binary", "--timing", "--assert", "--x-initial", "unique",
+                   "--x-assign", "unique", "-Wno-fatal", "--timescale", "1ns/100ps",
+                   "--top-module", "vae_tb", f"-GN_MODULES={modules}", f"-GN_LANES={lanes}",
+                   "--build-jobs", "2", "-MAKEFLAGS", COMPILE_FLAGS,
+                   "-Mdir", str(out / "obj"), "-o", "vae_tb",
+                   "-F", str(RTL_FILES), "-F", str(TB_FILES)] + variant
+        if coverage:
+            command += ["--coverage-line", "--coverage-user"]
+        proc = subprocess.run(command, cwd=out, capture_output=True, text=True, check=False)
+        text += " ".join(command) + "\n" + proc.stdout + proc.stderr + "\n"
+        log.write_text(text)
+        if proc.returncode == 0:
+            note = ""
+            if variant:
+                note = "built without " + ", ".join(v.split("+")[-1] for v in variant)
+            return out / "obj" / "vae_tb", note
+    raise RuntimeError(f"testbench does not build for m{modules} l{lanes} (log {log})")
+
+
+def run_case(name, case_dir, executable, seed, timeout, coverage):
+    command = [str(executable), f"+stim={case_dir / 'stim.txt'}",
+               f"+expect={case_dir / 'expect.txt'}", f"+seed={seed}",
+               f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+    if coverage:
+        command.append(f"+verilator+coverage+file+{case_dir / 'coverage.dat'}")
+    start = time.monotonic()
+    try:
+        proc = subprocess.run(command, cwd=case_dir, capture_output=True, text=True,
+                              timeout=timeout, check=False)
+    except subprocess.TimeoutExpired:
+        return False, f"time-out after {timeout} s"
+    output = proc.stdout + proc.stderr
+    (case_dir / "sim.log").write_text(output)
+    seconds = time.monotonic() - start
+    lines = output.splitlines()
+    verdict = [line for line in lines if re.match(r"^(PASS|FAIL):", line)]
+    figures = [line for line in lines if line.startswith(("FIGURE", "TARGET"))]
+    passed = proc.returncode == 0 and bool(verdict) and verdict[-1].startswith("PASS:")
+    detail = f"({seconds:.0f} s, log {case_dir / 'sim.log'})"
+    if verdict:
+        detail = verdict[-1].split(":", 1)[1].strip() + " " + detail
+    else:
+        detail = f"no verdict line, exit code {proc.returncode} " + detail
+    if figures:
+        detail += "\n    " + "\n    ".join(figures)
+    if not passed:
+        problems = [line for line in lines
+                    if line.startswith(("MISMATCH", "ERROR", "%Error", "%Fatal", "TARGET"))]
+        if problems:
+            detail += "\n    " + "\n    ".join(problems[:6])
+    return passed, detail
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--build", default="/work/build/tb", help="build folder outside the repository")
+    parser.add_argument("--jobs", type=int, default=2, help="cases run in parallel")
+    parser.add_argument("--filter", default="", help="regular expression on case names")
+    parser.add_argument("--seed", type=int, default=1, help="testbench seed")
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per case")
+    parser.add_argument("--coverage", action="store_true", help="collect line coverage")
+    args = parser.parse_args()
+
+    build_root = pathlib.Path(args.build).resolve()
+    if ROOT in build_root.parents or build_root == ROOT:
+        print(f"the build folder {build_root} must be outside the repository")
+        return 1
+    pattern = re.compile(args.filter)
+    results = {}
+
+    # CASE LIST
+    cases = {}
+    if HAND_CASES.is_dir():
+        for stim in sorted(HAND_CASES.glob("*/stim.txt")):
+            cases[stim.parent.name] = stim.parent
+    try:
+        names = generated_names() if GENERATOR.exists() else None
+    except RuntimeError as error:
+        names = None
+        results["top:gen_case"] = (False, str(error))
+    if names is None and "top:gen_case" not in results:
+        results["top:gen_case"] = (False, f"{GENERATOR.relative_to(ROOT)} not found")
+    for name in names or []:
+        if name in cases:
+            results[f"top:{name}"] = (False, "name used by a hand-written case too")
+        else:
+            cases[name] = None
+    selected = {name: path for name, path in cases.items() if pattern.search(name)}
+    if not selected:
+        print(f"no case matches '{args.filter}'")
+        return 1
+
+    # GENERATION
+    prepared = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {}
+        for name, path in selected.items():
+            if path is None:
+                futures[pool.submit(generate, name, build_root / "cases" / name)] = name
+            else:
+                prepared[name] = path
+        for future in concurrent.futures.as_completed(futures):
+            name = futures[future]
+            try:
+                prepared[name] = future.result()
+            except RuntimeError as error:
+                results[f"top:{name}"] = (False, str(error))
+
+    pairs = {}
+    for name, path in sorted(prepared.items()):
+        try:
+            pairs[name] = case_parameters(path / "stim.txt")
+        except (RuntimeError, ValueError) as error:
+            results[f"top:{name}"] = (False, str(error))
+
+    # BUILDS
+    executables = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        futures = {pool.submit(build, pair, build_root, args.coverage): pair
+                   for pair in sorted(set(pairs.values()))}
+        for future in concurrent.futures.as_completed(futures):
+            pair = futures[future]
+            try:
+                executables[pair] = future.result()
+                if executables[pair][1]:
+                    print(f"note: m{pair[0]} l{pair[1]} {executables[pair][1]}")
+            except RuntimeError as error:
+                executables[pair] = error
+
+    # RUNS
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {}
+        for name, pair in pairs.items():
+            built = executables[pair]
+            if isinstance(built, RuntimeError):
+                results[f"top:{name}"] = (False, str(built))
+                continue
+            case_dir = prepared[name]
+            if case_dir.is_relative_to(ROOT):
+                case_dir = build_root / "cases" / name
+                case_dir.mkdir(parents=True, exist_ok=True)
+                for file in ("stim.txt", "expect.txt"):
+                    (case_dir / file).write_text((prepared[name] / file).read_text())
+            futures[pool.submit(run_case, name, case_dir, built[0], args.seed, args.timeout,
+                                args.coverage)] = name
+        for future in concurrent.futures.as_completed(futures):
+            name = futures[future]
+            results[f"top:{name}"] = future.result()
+
+    return summarize(results)
+
+
+if __name__ == "__main__":
+    os.environ.setdefault("TMPDIR", "/tmp")
+    sys.exit(main())
