@@ -18,9 +18,11 @@ ci: lint elab test formal mutants coverage
 all: ci
 
 # LINT
+# slang's useless-cast warning is waived because those casts are the ones Verilator's width
+# checks ask for, and the two tools cannot both be satisfied on the same line.
 lint:
 	verilator --lint-only -Wall --top-module vae_top -GN_MODULES=$(N_MODULES) -GN_LANES=$(N_LANES) $(LINT_CFG) -F $(RTL_F)
-	cd rtl && slang -f vae.f --top vae_top -GN_MODULES=$(N_MODULES) -GN_LANES=$(N_LANES) --error-limit 20 -Weverything -Wno-unused-but-set-net -Wno-unconnected-port
+	cd rtl && slang -f vae.f --top vae_top -GN_MODULES=$(N_MODULES) -GN_LANES=$(N_LANES) -Wextra -Wno-useless-cast -Werror
 
 # ELABORATION
 elab:

@@ -17,7 +17,7 @@ def run_one(script, build, timeout):
     name = script.parent.name
     out_dir = build / name
     out_dir.mkdir(parents=True, exist_ok=True)
-    env = dict(os.environ, BUILD=str(out_dir), TMPDIR="/tmp")
+    env = dict(os.environ, BUILD=str(out_dir), BUILD_DIR=str(out_dir), TMPDIR="/tmp")
     start = time.monotonic()
     try:
         proc = subprocess.run(["bash", str(script)], cwd=script.parent, env=env,
