@@ -33,13 +33,15 @@ elab:
 test: test-model test-unit test-top
 
 test-model:
-	$(PYTHON) -m pytest -q dv/model
+	$(PYTHON) -m pytest -q dv/model dv/sw
 
 test-unit:
 	$(PYTHON) dv/run_scripts.py unit --build $(BUILD)/unit --jobs $(JOBS)
 
+# The parameter sweep cases run under make sweep, which does not fit the CI time aim.
+# The top-level cases are built with coverage, and make coverage reads what they left.
 test-top:
-	$(PYTHON) dv/run_tests.py --build $(BUILD)/tb --jobs $(JOBS)
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/tb --jobs $(JOBS) --coverage --filter '^(?!sweep_)'
 
 # PROOFS
 formal:
@@ -54,8 +56,8 @@ mutants:
 
 # COVERAGE
 coverage:
-	$(PYTHON) dv/run_tests.py --build $(BUILD)/cov --jobs $(JOBS) --coverage
-	$(PYTHON) dv/coverage_report.py --build $(BUILD)/cov
+	test -d $(BUILD)/tb || $(MAKE) test-top
+	$(PYTHON) dv/coverage_report.py --build $(BUILD)/tb
 
 # PARAMETER SWEEP
 sweep:

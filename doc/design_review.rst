@@ -30,22 +30,22 @@ Tests named ``top:NAME`` are top-level cases run by ``make test``, ``unit:NAME``
      - L drops from 8 to 6 at boundary 100. Record 99, still in the pipeline, is placed with the live L at due crossing 105, overwrites record 97 which is legitimately due there, and leaves under the wrong BX.
      - high
      - The due crossing and the threshold deadline are fixed at the datapath boundary and carried in the tag. Records of input crossings before the swap that fall due at or after X + L_new are discarded and counted.
-     - ``top:latency_swap``
+     - ``top:latency_8_to_6``, ``top:latency_6_to_16``
    * - D4
      - The rest of a threshold record is dropped at its deadline. The module's next pool word is a new header, and a receiver still expecting payload misparses every later word of that module.
      - high
      - Bit 31 marks every threshold header word, and the first header after a drop carries a cut flag.
-     - ``top:threshold_cuts`` (reference receiver)
+     - ``top:thr_flood``, ``top:thr_flood_quota`` (the reference receiver parses every pool word), ``unit:sched``
    * - D5
      - The threshold header needs count (6) + BX (12) + sum (14) = 32 bits and has no room for flags.
      - medium
      - The first header word carries count, sum, a 5-bit age and the cut flag. The BX goes into a second header word (see R2).
-     - ``top:threshold_records``
+     - ``top:thr_entries``
    * - D6
      - 15, 16 and 16 entries in a module's three cycles (47), or 1, 0 and 16 (17), need nine whole words in the last cycle, more than eight word banks can take.
      - high
      - The buffer is interleaved by entry over 16 banks, so each cycle writes exactly the entries it produced.
-     - ``top:threshold_records``, ``unit:sched``
+     - ``top:thr_entries``, ``unit:sched``
    * - D7
      - A shadow-bank write that completes one cycle before the swap boundary lands after the bank is activated, so module 0 reads the old word and module 1 the new one in the same crossing.
      - medium
@@ -65,22 +65,22 @@ Tests named ``top:NAME`` are top-level cases run by ``make test``, ``unit:NAME``
      - A threshold record carries only an age, and the receiver derives its BX from the crossing header. Around a bunch-counter reset, or after L drops from 16 to 6, the derived BX is wrong.
      - medium
      - The record carries its own 12-bit BX in a second header word, counted in the record length, the word counts and the guarantee (g >= 2).
-     - ``top:bcr_in_flight``, ``top:threshold_records``
+     - ``top:review_bcr_threshold_bx``, ``top:bcr_in_flight``, ``top:thr_entries``
    * - R3
      - A swap at L = 16 puts a quiet module into threshold mode. The input side switches at X but the output side only at X + 16, so at least 12 records queue, and eight descriptors drop four of them.
      - medium
      - 16 descriptors and 256 entries per module, enough for the backlog at L = 16 with records that fill the largest legal guarantee.
-     - ``top:mode_changes``
+     - ``top:review_quiet_to_threshold``, ``top:thr_mode_change``
    * - R4
      - After L drops from 16 to 6, records with earlier deadlines queue behind a live record, and only a prefix of the queue is checked, so expired records are sent late.
      - medium
      - Every queued record's own deadline is checked at each allocation, wherever it stands, and expired records are dropped and flagged. Eligible words count live records only.
-     - ``top:latency_swap``, ``unit:sched``
+     - ``top:review_deadline_order``, ``unit:sched``
    * - R5
      - With the start pointer rotating every crossing, deficit round robin with quanta 3, 1, 1 gives equal shares or unbounded deficits.
      - medium
      - The pointer, the deficits and an in-turn bit persist across crossings, a quantum is added once per turn, and a capped module's deficit is bounded by its quantum.
-     - ``unit:sched``, ``top:flood``
+     - ``top:review_drr_shares``, ``unit:sched``, ``formal:sched_guarantee``
    * - R6
      - No rule says what a strobe at the wrong phase does to the running schedule. Following it cuts module slots and half-built lanes, and ignoring it never recovers from a real shift.
      - medium

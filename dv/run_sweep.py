@@ -38,7 +38,7 @@ def main():
             results[name] = (ok, detail)
     status = summarize(results)
     cases = subprocess.run([sys.executable, str(ROOT / "dv" / "run_tests.py"), "--build",
-                            str(build / "tb"), "--jobs", str(args.jobs), "--filter", "^param_"],
+                            str(build / "tb"), "--jobs", str(args.jobs), "--filter", "^sweep_"],
                            cwd=ROOT)
     return status or cases.returncode
 

@@ -134,7 +134,7 @@ def run_case(name, case_dir, executable, seed, timeout, coverage):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", default="/work/build/tb", help="build folder outside the repository")
+    parser.add_argument("--build", default=str(ROOT / "build" / "tb"), help="build folder, below build/ or outside the repository")
     parser.add_argument("--jobs", type=int, default=2, help="cases run in parallel")
     parser.add_argument("--filter", default="", help="regular expression on case names")
     parser.add_argument("--seed", type=int, default=1, help="testbench seed")
@@ -143,8 +143,9 @@ def main():
     args = parser.parse_args()
 
     build_root = pathlib.Path(args.build).resolve()
-    if ROOT in build_root.parents or build_root == ROOT:
-        print(f"the build folder {build_root} must be outside the repository")
+    inside = ROOT in build_root.parents or build_root == ROOT
+    if inside and (ROOT / "build") not in [build_root, *build_root.parents]:
+        print(f"the build folder {build_root} must be below build/ or outside the repository")
         return 1
     pattern = re.compile(args.filter)
     results = {}

@@ -39,8 +39,8 @@ module vae_wbank
   localparam int unsigned SLICE_INDEX_W = $clog2(DENSE_SLICE_WORDS);
   localparam logic [BANK_ADDR_W-1:0] LAST_WORD = BANK_ADDR_W'(BANK_WORDS - 1);
 
-  logic [CODEWORD_W-1:0] mem_r[2][BANK_WORDS];
-  logic [CODEWORD_W-1:0] mem_nxt[2][BANK_WORDS];
+  logic [1:0][BANK_WORDS-1:0][CODEWORD_W-1:0] mem_r;
+  logic [1:0][BANK_WORDS-1:0][CODEWORD_W-1:0] mem_nxt;
 
   logic [CODEWORD_W-1:0] write_codeword_r;
   logic [CODEWORD_W-1:0] setup_codeword;
@@ -95,8 +95,8 @@ module vae_wbank
   endfunction
 
   // STORAGE
-  // One enable per word, and an APB write wins over a scrub writeback to the same word. The whole
-  // array is assigned at once, so synthesis keeps the banks as flops and never infers a memory.
+  // One enable per word, and an APB write wins over a scrub writeback to the same word. The banks
+  // are a packed array, so synthesis keeps them as flops and never infers a memory.
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       for (int w = 0; w < BANK_WORDS; w++) begin
@@ -112,7 +112,7 @@ module vae_wbank
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) mem_r <= '{default: '{default: '0}};
+    if (!i_rst_n) mem_r <= {2 * BANK_WORDS{CODEWORD_W'(0)}};
     else mem_r <= mem_nxt;
   end
 

@@ -2,7 +2,7 @@
 # Proves that bank swaps and settings switches happen only at crossing boundaries (k-induction, depth 8).
 set -euo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
-build="${BUILD_DIR:-/work/build/formal}/bank_swap"
+build="${BUILD_DIR:-$(dirname "$0")/../../../build/formal}/bank_swap"
 mkdir -p "$build"
 cd "$here"
 TMPDIR=/tmp sby -f -d "$build/run" bank_swap.sby > "$build/sby.log" 2>&1 || true

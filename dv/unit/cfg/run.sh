@@ -4,7 +4,7 @@ set -euo pipefail
 
 here="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 rtl="$(cd "${here}/../../../rtl" && pwd)"
-build="${BUILD_DIR:-/work/build/cfg}"
+build="${BUILD_DIR:-${here}/../../../build/unit/cfg}"
 
 sources=(
   "${rtl}/common/vae_pkg.sv"
