@@ -617,6 +617,24 @@ Requests that meet
    * - realign command and a frame completing in the same cycle
      - the frame is not stored
 
+Details
+-------
+
+These rules settle cases that the sections above leave open.
+
+- The aligners run while the timer is stopped. Frames completing then count towards lock but are not stored.
+- Every strobe in a wrong phase is a strobe error, the three strobes of a relock included.
+- A crossing with no valid frame ends a run of BX mismatches and leaves the misaligned status as it is. ``MISMATCH_COUNT`` 0 acts as 1. The BX check and its counting run in every mode, disabled included.
+- A realign command counts a lock loss even when the aligner is already searching.
+- A flush counts truncations only for records already queued, not for a record still in the datapath.
+- Every swap runs the checks on the shadow settings, a bank-only swap included. A bank-only swap is busy for the active L. A successful swap clears the last-refused bit and keeps the last reason code.
+- Every encoder-mode record reads all 163 words of its bank, so a double-bit error anywhere in the active bank zeroes that crossing's encoder records and sets their weight-error flags, masked modules included.
+- A shadow-bank write that stalled lands in the bank that is the shadow bank when it completes.
+- ``FIXED_DISCARD`` counts masked (zero) fixed records as well.
+- ``IRQ_ENABLE`` stores only the bits of modules that exist.
+- A drop at the allocation of crossing c is counted during crossing c - 1, and a fixed discard within L_old crossings after X. The cycle within the crossing is not specified, so software that must see a count reads it one crossing later.
+- One watchdog report can count several events, one for each module flag that is set.
+
 Fault injection points
 ----------------------
 
