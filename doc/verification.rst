@@ -152,6 +152,19 @@ Generating a case
 ``python3 dv/model/gen_case.py NAME --seed S --out DIR`` writes ``DIR/stim.txt`` and ``DIR/expect.txt``, and every case has a fixed default seed.
 The generator prints the number of fixed records checked and, for flood cases, the utilization the model expects.
 
+A flood case names its flooding module on every ``O`` line.
+The generator stops when the model expects a truncated flag on any other module in those crossings, because the target for that figure is zero.
+Some cases also check a property of their own expectation before it is written (the share of pool words that deficit round robin gives each module, for example) and print the result.
+
+The model refuses stimulus that the testbench cannot play or whose outcome the specification leaves open:
+
+- two words on one link in the same cycle;
+- a read of ``TRUNC`` or ``FIXED_DISCARD``, a ``CTRL.CLEAR`` write, or an ``IRQ_STATUS`` access that covers a truncation bit, while a count of that counter may still land.
+
+A drop at the allocation of crossing c may be counted in any cycle of crossing c - 1, and a drop at write in any cycle of the crossing that writes the record.
+The discards of an L decrease at X may be counted up to crossing X + L_old.
+The model adds two cycles to each of these windows for the counter register, and cases read these counters only after their traffic has drained.
+
 Readings of the specification
 -----------------------------
 

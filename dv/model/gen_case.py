@@ -46,6 +46,8 @@ class Scenario:
         self.zero_points = []
         self.comments = []
         self.busy = {}
+        self.flooding = None
+        self.checks = []
 
     # TIME AND BX
     def at(self, k, p=2):
@@ -124,6 +126,10 @@ class Scenario:
 
     def seu_sum(self, operations):
         self.commands.append(("C", list(operations)))
+
+    def require(self, check):
+        """check(model, expect) runs after the model and returns a line for the log or raises ValueError."""
+        self.checks.append(check)
 
 
 # SOURCES
@@ -254,7 +260,7 @@ def case_link_errors(s):
         for m in range(s.n_modules):
             if (k, m) in missing:
                 continue
-            if m == 2 and x + 80 <= k < x + 95:
+            if m == 2 and k >= x + 80:
                 continue
             flip = 0x5A if bad.get(k) == m else 0
             gaps = 0b101010 if (k + m) % 7 == 0 else 0
@@ -283,7 +289,7 @@ def case_delay_sweep(s):
         if delay:
             modes = {m: mode_word(1, delay=delays[m]) for m in range(s.n_modules)}
             x = configure(s, k - 4, modes=modes, bank=False)
-            k = x - 1
+            k = max(k, x - 1)
         # completion at the earliest phase, the latest, and after starting in the crossing before
         completions = [0, 8, 5, 2]
         for j in range(24):
@@ -325,7 +331,7 @@ def case_reset_mid_traffic(s):
     s.read(IRQ_ENABLE)
     s.read(G_LATENCY)
     s.frame(fk, fp, 1, source(fk, 1))
-    s.stream(fk + 1, fk + 60, range(s.n_modules), source)
+    s.stream(fk + 1, fk + 60, range(s.n_modules), source, skip=lambda k, m: k == fk + 1 and m == 1)
     x2 = configure(s, fk + 5, weights=showers.load_weights())
     s.stream(fk + 60, x2 + 30, range(s.n_modules), source)
     end = x2 + 40
@@ -427,14 +433,24 @@ def case_thr_lanes(s):
     s.command("Q", end)
 
 
+LIGHT_CODE = 0x2F  # decodes to 240, so no cell reaches the threshold of 255
+
+
 def flood_setup(s, quotas):
+    s.flooding = 0
     modes = {0: mode_word(3, threshold=0), 1: mode_word(3, threshold=255), 2: mode_word(3, threshold=255)}
     return configure(s, 0, modes=modes, quotas=quotas)
 
 
+def flood_source(s):
+    """Module 0 floods, and the others send empty records that fit in their guarantee."""
+    source = batch_source(s, 64, share_random=0.0)
+    return lambda k, m: source(k, m) if m == 0 else np.minimum(source(k, m), LIGHT_CODE)
+
+
 def case_thr_flood(s):
     x = flood_setup(s, {0: quota_word(2, 6, 1), 1: quota_word(2, 6, 1), 2: quota_word(2, 6, 1)})
-    s.stream(x - 5, x + 200, range(3), batch_source(s, 64, share_random=0.0))
+    s.stream(x - 5, x + 200, range(3), flood_source(s))
     end = x + 230
     quiet_reads(s, end - 2)
     s.command("Q", end)
@@ -444,7 +460,7 @@ def case_thr_flood_quota(s):
     x = flood_setup(s, {0: quota_word(2, 6, 1), 1: quota_word(2, 6, 1), 2: quota_word(2, 6, 1)})
     x2 = configure(s, x + 60, bank=False, quotas={0: quota_word(2, 3, 2), 1: quota_word(2, 2, 4), 2: quota_word(2, 5, 1)})
     x3 = configure(s, x2 + 40, bank=False, quotas={0: quota_word(2, 7, 5), 1: quota_word(2, 2, 1), 2: quota_word(2, 3, 1)})
-    s.stream(x - 5, x3 + 60, range(3), batch_source(s, 64, share_random=0.0))
+    s.stream(x - 5, x3 + 60, range(3), flood_source(s))
     end = x3 + 90
     quiet_reads(s, end - 2)
     s.command("Q", end)
@@ -468,14 +484,15 @@ def latency_change_case(old, new):
     def case(s):
         modes = {0: mode_word(1), 1: mode_word(2, count=4), 2: mode_word(3, threshold=THRESHOLD)}
         x = configure(s, 0, modes=modes, latency=old, weights=showers.load_weights())
-        s.at(x + 3, 1)
+        # Clear only after X + 8, because discards from the reset latency of 8 may be counted until then.
+        s.at(x + 10, 1)
         s.write(CTRL, 1 << 8)
         x2 = configure(s, x + 30, bank=False, latency=new)
         patterns = [row_pattern((3, 2, 0)), row_pattern((15, 16, 16)), 0]
         source = batch_source(s, 32)
         pattern = threshold_source(s, patterns)
         s.stream(x - 5, x2 + 40, range(3), lambda k, m: pattern(k, m) if m == 2 else source(k, m))
-        end = x2 + 60
+        end = x2 + 40 + new + 10
         s.at(end - 2, 2)
         s.read(COUNTER["FIXED_DISCARD"])
         s.read(0x06C)
@@ -714,7 +731,7 @@ def case_fixed_latency_100k(s):
             if m == 1 and realign <= k < realign + 2:
                 continue
             s.frame(k, 1 if not (m == 1 and k >= realign) else 5, m, source(k, m))
-    end = x + length + 12
+    end = x + length + 20
     quiet_reads(s, end - 2)
     s.command("Q", end)
 
@@ -740,6 +757,156 @@ def case_strobe_errors(s):
     s.read(COUNTER["STROBE_ERR"])
     s.read(IRQ_STATUS, 0x2)
     s.command("Q", back + 32)
+
+
+# EXPECTATION HELPERS
+def pool_headers(expect, n_modules):
+    """Crossing to (pool words, truncated flags) per module, from the expected crossing headers."""
+    headers = {}
+    for line in expect:
+        if line.startswith("L "):
+            fields = line.split()
+            header = int(fields[2], 16)
+            groups = [header >> (12 - 6 * m) for m in range(n_modules)]
+            headers[int(fields[1])] = ([group >> 3 & 7 for group in groups], [group & 1 for group in groups])
+    return headers
+
+
+def expected_records(expect):
+    """T lines as (crossing, module, bx, n, age, cut)."""
+    records = []
+    for line in expect:
+        if line.startswith("T "):
+            fields = line.split()
+            records.append((int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4]), int(fields[6]),
+                            int(fields[7])))
+    return records
+
+
+def apb_result(expect, index):
+    for line in expect:
+        fields = line.split()
+        if fields[0] == "A" and int(fields[1]) == index:
+            return int(fields[2], 16)
+    raise ValueError("no expectation for APB operation %d" % index)
+
+
+# REVIEW CASES
+def case_review_quiet_to_threshold(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights(), latency=16)
+    modes = {0: mode_word(3, threshold=THRESHOLD), 1: mode_word(2, count=4), 2: mode_word(0)}
+    x2 = configure(s, x + 20, bank=False, modes=modes, quotas={0: quota_word(2, 4, 1)})
+    patterns = [row_pattern((1, 0, 0)), row_pattern((2, 1, 0)), 0, row_pattern((0, 1, 1)), row_pattern((1, 0, 0))]
+    source = batch_source(s, 32)
+    pattern = threshold_source(s, patterns)
+    s.stream(x - 5, x2 + 60, range(3), lambda k, m: pattern(k, m) if m == 0 else source(k, m))
+    end = x2 + 60 + 16 + 10
+    s.at(end - 2, 2)
+    trunc = s.read(page(0, MODULE_COUNTER["TRUNC"]))
+    counter_reads(s, names=("CRC_ERR", "BX_MISMATCH"))
+    s.command("Q", end)
+
+    # BX equals the crossing number here, so it names the input crossing of a record
+    def check(model, expect):
+        headers = pool_headers(expect, s.n_modules)
+        first = min(k for k, (words, _) in headers.items() if words[0])
+        records = [r for r in expected_records(expect) if r[1] == 0]
+        if first != x2 + 16:
+            raise ValueError("module 0 first sends pool words in crossing %d, not X + 16 = %d" % (first, x2 + 16))
+        if apb_result(expect, trunc) or any(flags[0] for _, flags in headers.values()):
+            raise ValueError("module 0 truncates")
+        backlog = len([r for r in records if x2 <= r[2] < first - 3])
+        return "module 0 first sends in X + 16 with %d records of X to X + 12 waiting, %d records in all" % (
+            backlog, len(records))
+    s.require(check)
+
+
+def case_review_deadline_order(s):
+    modes = {0: mode_word(3, threshold=THRESHOLD), 1: mode_word(1), 2: mode_word(1)}
+    x = configure(s, 0, modes=modes, quotas={0: quota_word(2, 2, 1)}, latency=16, weights=showers.load_weights())
+    x2 = configure(s, x + 30, bank=False, latency=6)
+    full = (1 << 48) - 1
+    source = batch_source(s, 32)
+
+    # Module 0 starts once its output side is in threshold mode at x + 16, so its queue starts empty.
+    # BX equals the crossing number here, so it names the input crossing of a record.
+    def pick(k, m):
+        if m:
+            return source(k, m)
+        return pattern_codes(full if x2 - 1 <= k + 1 <= x2 + 11 else 0)
+    s.stream(x - 5, x2 + 30, range(3), pick, skip=lambda k, m: m == 0 and k < x + 14)
+    end = x2 + 50
+    s.at(end - 2, 2)
+    trunc = s.read(page(0, MODULE_COUNTER["TRUNC"]))
+    s.read(COUNTER["WATCHDOG"])
+    s.read(COUNTER["FIXED_DISCARD"])
+    counter_reads(s, names=("CRC_ERR", "BX_MISMATCH"), globals_=())
+    s.command("Q", end)
+
+    def check(model, expect):
+        headers = pool_headers(expect, s.n_modules)
+        records = [r for r in expected_records(expect) if r[1] == 0]
+        live = [r for r in records if r[2] == x2 - 1]
+        if not live or live[0][3] != 48:
+            raise ValueError("the record of input crossing X - 1 is not sent whole")
+        done = live[0][0]
+        early = [k for k, (_, flags) in headers.items() if flags[0] and k <= done]
+        late = [r for r in records if r[2] >= x2 and r[0] > r[2] + 6 + 4]
+        if not early or late:
+            raise ValueError("no truncation while the live record is sent, or a record sent late")
+        return "live record of X - 1 ends in crossing %d, %d flags before it, %d truncations" % (
+            done, len(early), apb_result(expect, trunc))
+    s.require(check)
+
+
+DRR_QUANTA = (3, 1, 1)
+
+
+def case_review_drr_shares(s):
+    # pool 7 less guarantees 6 leaves R = 1 for deficit round robin, below the quanta sum of 5
+    modes = {m: mode_word(3, threshold=0) for m in range(3)}
+    quotas = {m: quota_word(2, 7, q) for m, q in enumerate(DRR_QUANTA)}
+    x = configure(s, 0, modes=modes, quotas=quotas, latency=16)
+    s.stream(x - 5, x + 120, range(3), batch_source(s, 32, share_random=0.0))
+    end = x + 140
+    quiet_reads(s, end - 2, names=("CRC_ERR", "BX_MISMATCH"))
+    s.command("Q", end)
+
+    def check(model, expect):
+        headers = pool_headers(expect, s.n_modules)
+        window = range(x + 20, x + 20 + 20 * sum(DRR_QUANTA))
+        extra = [sum(headers[k][0][m] - 2 for k in window) for m in range(3)]
+        rounds = len(window) // sum(DRR_QUANTA)
+        if extra != [q * rounds for q in DRR_QUANTA]:
+            raise ValueError("words beyond the guarantees over %d crossings are %s, not %s" % (
+                len(window), extra, [q * rounds for q in DRR_QUANTA]))
+        return "words beyond the guarantees over %d crossings: %d %d %d" % ((len(window),) + tuple(extra))
+    s.require(check)
+
+
+def case_review_bcr_threshold_bx(s):
+    modes = {0: mode_word(3, threshold=THRESHOLD), 1: mode_word(2, count=2), 2: mode_word(3, threshold=THRESHOLD)}
+    quotas = {0: quota_word(2, 4, 1), 2: quota_word(2, 4, 1)}
+    x = configure(s, 0, modes=modes, quotas=quotas, latency=8, weights=showers.load_weights(), extra=[(G_BCR, 2)])
+
+    # BX runs to 499 from crossing 0, and a BCR in crossing 497 with a delay of 2 zeroes crossing 500
+    s.bcr(497, 4, 2)
+    patterns = [row_pattern((1, 0, 0)), 0, row_pattern((1, 1, 0)), 0, row_pattern((0, 0, 1))]
+    source = batch_source(s, 32)
+    pattern = threshold_source(s, patterns)
+    s.stream(470, 530, range(3), lambda k, m: source(k, m) if m == 1 else pattern(k, m))
+    end = 550
+    quiet_reads(s, end - 2, names=("CRC_ERR", "TRUNC", "BX_MISMATCH"))
+    s.command("Q", end)
+
+    def check(model, expect):
+        records = expected_records(expect)
+        around = [r for r in records if r[2] in (498, 499, 0, 1)]
+        after = [r for r in around if r[2] in (498, 499) and r[0] >= 500]
+        if len(around) != 8 or not after:
+            raise ValueError("records around the BCR: %s" % around)
+        return "%d records of BX 498 to 1, %d of them sent after BX wrapped" % (len(around), len(after))
+    s.require(check)
 
 
 def sweep_case(s):
@@ -793,6 +960,10 @@ CASES = {
     "double_bit": (3, 7, 37, case_double_bit),
     "fixed_latency_100k": (3, 7, 38, case_fixed_latency_100k),
     "strobe_errors": (3, 7, 39, case_strobe_errors),
+    "review_quiet_to_threshold": (3, 7, 40, case_review_quiet_to_threshold),
+    "review_deadline_order": (3, 7, 41, case_review_deadline_order),
+    "review_drr_shares": (3, 8, 42, case_review_drr_shares),
+    "review_bcr_threshold_bx": (3, 7, 43, case_review_bcr_threshold_bx),
 }
 for _modules in range(1, 4):
     for _lanes in range(4, 9):
@@ -807,7 +978,12 @@ def build(name, seed=None):
     last = scenario.cursor // CYCLES + 3
     scenario.commands = [("Q", max(c[1], last)) if c[0] == "Q" else c for c in scenario.commands]
     model = vm.Model(n_modules, n_lanes)
+    model.flooding = scenario.flooding
     expect = model.run(scenario.commands)
+    if model.notes["other_truncations"]:
+        raise ValueError("%s: the model flags %d truncations of modules that do not flood" % (
+            name, model.notes["other_truncations"]))
+    scenario.results = [check(model, expect) for check in scenario.checks]
     refused = [swap for swap in model.swap_log if swap[1]]
     if refused and name != "refused_swaps":
         raise ValueError("%s: swaps refused by the model: %s" % (name, refused))
@@ -868,6 +1044,10 @@ def main():
     if notes["over_demand"]:
         print("utilization over demand: %.4f over %d crossings" % (
             notes["pool_used"] / notes["pool_words"], notes["over_demand"]))
+    for line in scenario.results:
+        print(line)
+    if scenario.flooding is not None:
+        print("truncation flags of the modules that do not flood: %d" % notes["other_truncations"])
 
 
 if __name__ == "__main__":

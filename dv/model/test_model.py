@@ -167,6 +167,33 @@ def test_shower_accuracy():
     assert share >= 0.99
 
 
+def test_two_words_on_one_link_are_refused():
+    frame = vm.build_frame(0, [0] * 48)
+    commands = [("F", 5, 1, 0, 0, frame), ("F", 5, 6, 1, 0, frame), ("F", 5, 6, 0, 0, frame), ("Q", 8)]
+    try:
+        vm.Model(3, 7).run(commands)
+    except ValueError as error:
+        assert "link 0" in str(error)
+    else:
+        raise AssertionError("overlapping frames on link 0 were accepted")
+
+
+def test_read_meeting_a_loose_count_is_refused():
+    model = vm.Model(3, 7)
+    model.now = 100
+    model.loose_count(("TRUNC", 1), 1)
+    read = {"addr": 0x2F8, "write": False, "data": 0, "mask": 0xFFFFFFFF, "index": 0}
+    model.check_loose(105, dict(read, addr=0x1F8))
+    model.check_loose(105, dict(read, mask=0))
+    for op in (read, dict(read, addr=0x008, write=True, data=0x100), dict(read, addr=0x018, mask=0x200)):
+        try:
+            model.check_loose(105, op)
+        except ValueError:
+            continue
+        raise AssertionError("operation at 0x%03x met a drop in flight" % op["addr"])
+    model.check_loose(100 + vm.CYCLES + vm.LOOSE_MARGIN + 1, read)
+
+
 def test_small_case_runs():
     import gen_case
     _, model, expect = gen_case.build("enc_latency_6")

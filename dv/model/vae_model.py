@@ -12,6 +12,7 @@ CYCLES = 9
 SCRUB_STEP = 4
 SCRUB_VISITS = 2 * BANK_WORDS
 RESET_LEAD = 9  # first cycle with i_rst_n high is nine cycles before crossing 0
+LOOSE_MARGIN = 2  # cycles after its crossing in which a loosely timed count may still land
 
 MODE_DISABLED, MODE_ENCODER, MODE_TOPN, MODE_THRESHOLD = 0, 1, 2, 3
 
@@ -44,20 +45,30 @@ MASK336 = (1 << 336) - 1
 _CRC_MEMO = {}
 
 
-def frame_crc(frame):
-    """CRC over F[383:344] then F[335:0]; a leading zero byte keeps the sum unchanged and aligns it to 16 bits."""
-    message = ((frame >> 344) << 336) | (frame & MASK336)
-    if message in _CRC_MEMO:
-        return _CRC_MEMO[message]
-    if len(_CRC_MEMO) > 1 << 20:
-        _CRC_MEMO.clear()
+def _crc_message(message):
     crc = 0
     table = CRC_TABLE16
     data = message.to_bytes(48, "big")
     for i in range(0, 48, 2):
         crc = table[(crc << 8) ^ (data[i] << 8 | data[i + 1])]
-    _CRC_MEMO[message] = crc
     return crc
+
+
+def frame_crc(frame):
+    """CRC over F[383:344] then F[335:0]; a leading zero byte keeps the sum unchanged and aligns it to 16 bits.
+
+    The CRC is linear with a zero initial value, so the head and the cells are summed apart and cached apart.
+    """
+    head, cells = (frame >> 344) << 336, frame & MASK336
+    if len(_CRC_MEMO) > 1 << 20:
+        _CRC_MEMO.clear()
+    crc_head = _CRC_MEMO.get(head)
+    if crc_head is None:
+        crc_head = _CRC_MEMO[head] = _crc_message(head)
+    crc_cells = _CRC_MEMO.get(cells)
+    if crc_cells is None:
+        crc_cells = _CRC_MEMO[cells] = _crc_message(cells)
+    return crc_head ^ crc_cells
 
 
 def frame_words(frame):
@@ -420,12 +431,14 @@ class Model:
     def __init__(self, n_modules, n_lanes):
         self.n_modules, self.n_lanes = n_modules, n_lanes
         self.expect = []
-        self.notes = {"fixed_checked": 0, "over_demand": 0, "pool_words": 0, "pool_used": 0,
+        self.flooding = None  # module named on O lines, set by the case
+        self.notes = {"fixed_checked": 0, "over_demand": 0, "pool_words": 0, "pool_used": 0, "other_truncations": 0,
                       "scrub_worst_gap": 0, "flip_to_fix": 0, "masked_records": 0, "unmasked_records": 0}
         self.weight_cache = {}
         self.swap_log = []
         self.jobs = []
         self.job_weights = []
+        self.now = -RESET_LEAD
         self.reset_state()
 
     # RESET
@@ -469,6 +482,7 @@ class Model:
         self.scrub_next = None
         self.scrub_index = 0
         self.scrub_last = {}
+        self.loose = []
 
     # COUNTERS AND IRQ
     def count(self, name, module=None):
@@ -477,6 +491,30 @@ class Model:
         else:
             table = self.module_counters[module]
             table[name] = min(0xFFFF, table[name] + 1)
+
+    def loose_count(self, name, crossings):
+        """The specification fixes only the crossings in which this count lands, not the cycle."""
+        if len(self.loose) > 256:
+            self.loose = [window for window in self.loose if window[1] >= self.now]
+        self.loose.append((self.now, self.now + CYCLES * crossings + LOOSE_MARGIN, name))
+
+    def check_loose(self, t, op):
+        addr, data = op["addr"] & 0xFFC, op["data"]
+        names = set()
+        if addr == 0x0A0 and not op["write"] and op["mask"]:
+            names.add("FIXED_DISCARD")
+        if 0x100 <= addr < 0x400 and addr & 0xFF == 0xF8 and not op["write"] and op["mask"]:
+            names.add(("TRUNC", (addr >> 8) - 1))
+        if addr == 0x008 and op["write"] and data >> 8 & 1:
+            names |= {"FIXED_DISCARD"} | {("TRUNC", m) for m in range(self.n_modules)}
+        if addr == 0x018:
+            bits = data if op["write"] else op["mask"]
+            names |= {("TRUNC", m) for m in range(self.n_modules) if bits >> (8 + m) & 1}
+        self.loose = [window for window in self.loose if window[1] >= t]
+        for first, last, name in self.loose:
+            if name in names and first <= t:
+                raise ValueError("APB operation %d at cycle %d (crossing %d phase %d) meets a count of %s "
+                                 "whose cycle is not fixed" % (op["index"], t, t // CYCLES, t % CYCLES, name))
 
     def raise_irq(self, bits):
         self.irq_status |= bits
@@ -489,6 +527,7 @@ class Model:
 
     def flag_truncation(self, module, crossing):
         self.count("TRUNC", module)
+        self.loose_count(("TRUNC", module), 1)
         self.raise_irq(1 << (8 + module))
         self.trunc_flags.setdefault(crossing, set()).add(module)
 
@@ -583,6 +622,7 @@ class Model:
                         for m in range(self.n_modules):
                             if entry["records"][m] is not None:
                                 self.count("FIXED_DISCARD")
+                                self.loose_count("FIXED_DISCARD", latency_old + 1)
                         del self.ring[due]
             self.out_switch = (x + latency_new, self.active.copy())
         if self.swap_bits & 2:
@@ -1025,6 +1065,7 @@ class Model:
         if op["write"] and self.stalls(op["addr"] & 0xFFC):
             op["stalled"] = True
             return
+        self.check_loose(t, op)
         rdata, err = self.access(t, op["addr"], op["write"], op["data"])
         op["rdata"], op["err"], op["done"] = rdata, err, t
         self.apb_current = None
@@ -1035,6 +1076,7 @@ class Model:
     def run(self, commands):
         """Play stimulus commands (tuples in file order); return the expectation lines."""
         self.events = {}
+        self.link_busy = {}
         self.apb_ops = []
         self.irq_checks = {}
         self.sums = []
@@ -1054,12 +1096,23 @@ class Model:
             elif kind == "F":
                 _, k, p, m, gaps, words = command
                 t = CYCLES * k + p
+                events, busy = self.events, self.link_busy
                 for i, word in enumerate(words):
                     t += (gaps >> i) & 1
-                    self.events.setdefault(t, []).append(("word", m, word))
+                    if (t, m) in busy:
+                        self.refuse_overlap(t, m, command)
+                    busy[(t, m)] = command
+                    if t in events:
+                        events[t].append(("word", m, word))
+                    else:
+                        events[t] = [("word", m, word)]
                     t += 1
             elif kind == "J":
-                self.events.setdefault(CYCLES * command[1] + command[2], []).append(("word", command[3], command[4]))
+                t, m = CYCLES * command[1] + command[2], command[3]
+                if (t, m) in self.link_busy:
+                    self.refuse_overlap(t, m, command)
+                self.link_busy[(t, m)] = command
+                self.events.setdefault(t, []).append(("word", m, command[4]))
             elif kind in ("W", "R"):
                 write = kind == "W"
                 self.apb_ops.append({"time": CYCLES * command[1] + command[2], "write": write,
@@ -1113,7 +1166,12 @@ class Model:
             raise ValueError("APB operation %d did not finish before the end of the case" % self.apb_next)
         return self.expectation(last)
 
+    def refuse_overlap(self, t, m, command):
+        raise ValueError("two words on link %d at cycle %d (crossing %d phase %d): %s and %s" % (
+            m, t, t // CYCLES, t % CYCLES, self.link_busy[(t, m)][:5], command[:5]))
+
     def cycle(self, t, reset, strobe, sum_requests):
+        self.now = t
         if reset:
             self.reset_state()
             self.upsets = 0
@@ -1208,7 +1266,12 @@ class Model:
                     lines.append("K %d %d" % (k, content["fixed"]))
                     self.notes["fixed_checked"] += content["fixed"]
                 if content["over"]:
-                    lines.append("O %d" % k)
+                    if self.flooding is None:
+                        lines.append("O %d" % k)
+                    else:
+                        lines.append("O %d %d" % (k, self.flooding))
+                        self.notes["other_truncations"] += sum(
+                            words[0] >> (12 - 6 * m) & 1 for m in range(self.n_modules) if m != self.flooding)
                     self.notes["over_demand"] += 1
                     self.notes["pool_words"] += content["pool"]
                     self.notes["pool_used"] += content["used"]

@@ -191,7 +191,8 @@ module vae_format
   );
 
   assign show = (i_run && (i_phase == '0)) ? built_q : shown_q;
-  assign o_lane_data = show ? lane_r : '0;
+  // The lanes read zero from the first cycle of a reset, before the registers clear at the next edge.
+  assign o_lane_data = (i_rst_n && show) ? lane_r : '0;
 
   // REPORT
   logic started_q;
