@@ -165,15 +165,8 @@ A drop at the allocation of crossing c may be counted in any cycle of crossing c
 The discards of an L decrease at X may be counted up to crossing X + L_old.
 The model adds two cycles to each of these windows for the counter register, and cases read these counters only after their traffic has drained.
 
-Readings of the specification
------------------------------
+Open cases of the specification
+-------------------------------
 
-The model takes these readings where the specification leaves a choice, and the generator keeps the cases away from the rest:
-
-- the aligner runs while the timer is stopped, and frames completing then are counted towards lock but not stored;
-- every strobe in a wrong phase counts as a strobe error, the third one of a relock included;
-- a crossing with no valid frame neither counts towards nor breaks the run of BX mismatches that sets misaligned status, and only a matching crossing clears it;
-- a flush counts truncations for queued records only, not for the record still in the datapath;
-- every swap runs the checks on the shadow settings, a bank-only swap uses the active L for its busy period, and a successful swap clears the last-refused bit but keeps the reason code;
-- every weight word (0 to 162) is read for each encoder record, so a double-bit error anywhere in the active bank zeroes the latents;
-- the module lock-loss counter sits at page offset 0x8C.
+The cases that the specification first left open are settled in its Details section, and the model follows them.
+Where the specification leaves a cycle within a crossing free (when a drop or a fixed discard reaches its counter), the model refuses any read of that counter inside the window, so no case depends on it.
