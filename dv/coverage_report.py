@@ -26,6 +26,21 @@ def exclusions():
     return result
 
 
+def cover_points(data):
+    """Hits of the test plan cover points in dv/tb/vae_tb_cover.sv, summed over the cases."""
+    hits = {}
+    entry = re.compile(r"^C '(.*)' (\d+)$")
+    for path in data:
+        for line in path.read_text(errors="replace").splitlines():
+            match = entry.match(line)
+            if not match:
+                continue
+            fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if "\x02" in part)
+            if fields.get("page") == "v_user/vae_tb_cover":
+                hits[fields["o"]] = hits.get(fields["o"], 0) + int(match.group(2))
+    return hits
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
@@ -74,11 +89,24 @@ def main():
         per_file[file] = (total + 1, hit + (1 if hits else 0))
     for file, (total, hit) in sorted(per_file.items()):
         print(f"  {file}: {100.0 * hit / total:.1f}% of {total} lines")
+    known = known_failures()
+    points = cover_points(data)
+    if not points:
+        print("coverage: no test plan cover points in the coverage data")
+        return 1
+    unhit = []
+    for name, count in sorted(points.items()):
+        print(f"  cover {name}: {count}")
+        if count == 0 and f"cover:{name}" not in known:
+            unhit.append(name)
+    print(f"FIGURE cover_points {sum(1 for c in points.values() if c)} of {len(points)} hit")
     missed = line_pct < TARGET or branch_pct < TARGET
-    if missed and "target:coverage" in known_failures():
+    if missed and "target:coverage" in known:
         print("coverage below target, listed in doc/known_issues.rst as target:coverage")
-        return 0
-    return 1 if missed else 0
+        missed = False
+    if unhit:
+        print("cover points never hit: " + ", ".join(unhit))
+    return 1 if missed or unhit else 0
 
 
 if __name__ == "__main__":
