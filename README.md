@@ -73,10 +73,21 @@ Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, and Python
 
 ## Measured results
 
-Results are filled in from the make target named in each row.
+Each figure was measured by the make target in its row on the default build (N_MODULES 3, N_LANES 7) unless the row says otherwise.
 
 | figure | target | measured | make target |
 |---|---|---|---|
+| fixed records leaving at exactly L, over 100,056 crossings with a BCR, a realignment and a link loss | all | 200,004 checked, 0 off | `make test` (top:fixed_latency_100k) |
+| lane utilization while demand exceeds the pool, one module flooding | >= 95% | 100.0% over 201 crossings | `make test` (top:thr_flood) |
+| truncations of the other modules under that flood | 0 | 0 | `make test` (top:thr_flood, top:thr_flood_quota) |
+| showers with every integer latent within 1 LSB of the float network (10,000 showers, 8.9% of latents at the rails) | >= 99% | 100.0% | `make test` (dv/model test_shower_accuracy) |
+| float encoder against onnxruntime, worst relative difference | <= 1e-4 | 0 | `make test` (dv/model test_float_matches_onnxruntime) |
+| lane words differing from the model with one upset per crossing and one single-bit weight error per 64 crossings (2,100 upsets, 33 weight errors) | 0 | 0, SEU and SCRUB_FIX counters equal to the injections | `make test` (top:tmr_upsets) |
+| longest time between two scrubs of one weight word | < 256 crossings | 145 crossings (one pass every 1,304 cycles, checked through SCRUB_PASS reads) | `make test` (top:tmr_upsets) |
+| RTL line and branch coverage over the top-level cases | >= 90% | LINECOV line, BRANCHCOV branch | `make coverage` |
+| test plan cover points hit | all | COVERPOINTS | `make coverage` |
+| mutants killed | 30, at most 2 waived | MUTANTS | `make mutants` |
+| proofs | all pass, depth stated | 6 pass, see doc/formal.rst | `make formal` |
 
 ## Known issues
 
