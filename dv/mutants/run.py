@@ -9,6 +9,9 @@ import shutil
 import subprocess
 import sys
 
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
+from known import known_failures  # noqa: E402
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = pathlib.Path(__file__).resolve().parent
 TABLE = HERE / "mutants.tsv"
@@ -114,14 +117,17 @@ def main():
         for job in concurrent.futures.as_completed(jobs):
             mutant, status, detail = job.result()
             results[mutant] = (status, detail)
+    known = known_failures()
     killed = 0
     bad = 0
     for row in rows:
         if row["id"] in results:
             status, detail = results[row["id"]]
+            listed = status != "killed" and f"mutant:{row['id']}" in known
             killed += status == "killed"
-            bad += status != "killed"
-            print(f"{row['id']} {row['unit']} {status} {row['file']}:{row['line']} {detail}")
+            bad += status != "killed" and not listed
+            note = " (listed in doc/known_issues.rst)" if listed else ""
+            print(f"{row['id']} {row['unit']} {status}{note} {row['file']}:{row['line']} {detail}")
         elif row["waiver"]:
             print(f"{row['id']} {row['unit']} waived: {row['waiver']}")
     for row in skipped:
