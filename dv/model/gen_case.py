@@ -688,6 +688,13 @@ def scrub_clear(bank, word, t, margin=8):
     return margin <= offset <= period - margin
 
 
+def scrub_visit(bank, word, t):
+    """First cycle at or after t in which the model's scrubber reads the word."""
+    origin = -vm.RESET_LEAD + vm.SCRUB_STEP - 1 + vm.SCRUB_STEP * (bank * vm.BANK_WORDS + word)
+    period = vm.SCRUB_STEP * vm.SCRUB_VISITS
+    return t + (origin - t) % period
+
+
 def case_double_bit(s):
     topn = {m: mode_word(2, count=4) for m in range(3)}
     x = configure(s, 0, modes=topn, weights=showers.load_weights())
@@ -713,6 +720,52 @@ def case_double_bit(s):
     s.write(IRQ_STATUS, 0x4)
     s.read(WERR_INFO)
     s.command("Q", end)
+
+
+def case_scrub_double(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    s.at(x + 2, 1)
+    s.write(IRQ_ENABLE, 0x4)
+    s.read(COUNTER["SCRUB_FIX"])
+    s.read(WERR_INFO)
+
+    # bank 0 is the shadow bank from X on, so only the scrubber reads the broken word
+    start = CYCLES * (x + 4) + 4
+    word = min(range(vm.BANK_WORDS), key=lambda w: scrub_visit(0, w, start + 10 * CYCLES))
+    visit = scrub_visit(0, word, start + 10 * CYCLES)
+    k = start // CYCLES
+    if not scrub_clear(0, word, start, 16):
+        raise ValueError("flip of bank 0 word %d meets a scrub visit" % word)
+    s.command("V", k, 4, 0, word, 9)
+    s.command("V", k, 4, 0, word, 35)
+    s.at(k + 2, 2)
+    s.read(IRQ_STATUS, 0x4)
+    s.read(WERR_INFO)
+    s.irq(k + 3)
+
+    # first visit sets WERR, and the word keeps its error for the next pass
+    found = visit // CYCLES + 3
+    s.irq(found)
+    s.at(found, 2)
+    s.read(IRQ_STATUS, 0x4)
+    s.read(WERR_INFO)
+    s.read(COUNTER["SCRUB_FIX"])
+    s.read(COUNTER["WERR_UNCORR"])
+    s.write(IRQ_STATUS, 0x4)
+    s.read(IRQ_STATUS, 0x4)
+    s.read(WERR_INFO)
+    s.irq(found + 2)
+
+    again = scrub_visit(0, word, visit + 1) // CYCLES + 3
+    s.stream(x - 5, again + 2, range(s.n_modules), batch_source(s, 64))
+    s.at(again, 2)
+    s.read(IRQ_STATUS, 0x4)
+    s.read(WERR_INFO)
+    s.read(COUNTER["SCRUB_FIX"])
+    s.read(COUNTER["SCRUB_PASS"])
+    s.read(COUNTER["WERR_UNCORR"])
+    s.irq(again + 1)
+    s.command("Q", again + 12)
 
 
 def case_fixed_latency_100k(s):
@@ -958,6 +1011,7 @@ CASES = {
     "registers_m2": (2, 5, 35, case_registers),
     "tmr_upsets": (3, 7, 36, case_tmr_upsets),
     "double_bit": (3, 7, 37, case_double_bit),
+    "scrub_double": (3, 7, 44, case_scrub_double),
     "fixed_latency_100k": (3, 7, 38, case_fixed_latency_100k),
     "strobe_errors": (3, 7, 39, case_strobe_errors),
     "review_quiet_to_threshold": (3, 7, 40, case_review_quiet_to_threshold),
