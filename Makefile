@@ -13,7 +13,7 @@ LINT_CFG := rtl/lint/waivers.vlt
 
 ci: lint elab test formal mutants coverage
 
-.PHONY: all ci lint elab test test-unit test-model test-top formal mutants mutants-draw coverage sweep synth pnr clean
+.PHONY: all ci lint elab test test-unit test-model test-top formal mutants mutants-draw mutants-equiv coverage sweep synth pnr clean
 
 all: ci
 
@@ -53,6 +53,11 @@ mutants-draw:
 
 mutants:
 	$(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(JOBS)
+
+# The equivalence proofs of the mutants waived as equivalent take minutes each and run outside CI.
+mutants-equiv:
+	$(PYTHON) dv/mutants/equiv/prove.py --build $(BUILD)/equiv M20
+	$(PYTHON) dv/mutants/equiv/prove.py --build $(BUILD)/equiv M25
 
 # COVERAGE
 coverage:

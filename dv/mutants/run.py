@@ -101,9 +101,9 @@ def main():
     with TABLE.open() as handle:
         rows = list(csv.DictReader(handle, delimiter="\t"))
     units = joined_units()
-    waived = [row for row in rows if row["waiver"]]
+    waived = [row for row in rows if row["waiver"] and not row["waiver"].startswith("equivalent, proved by")]
     if len(waived) > MAX_WAIVED:
-        print(f"{len(waived)} waived mutants, at most {MAX_WAIVED} allowed")
+        print(f"{len(waived)} mutants waived without a proof, at most {MAX_WAIVED} allowed")
         return 1
     selected = [row for row in rows if row["unit"] in units and not row["waiver"]]
     if args.only:

@@ -33,12 +33,20 @@ def main():
     failures = 0
     for key in sorted(expected, key=lambda k: (k[1], k[0])):
         got = actual.get(key)
+        # an upset line lists every accepted flag pair, the testbench logs one
+        if key[0] == 'S' and got and len(got) == 1 and got[0] in expected[key]:
+            continue
         if got != expected[key]:
             failures += 1
             if failures <= 20:
-                print(f"{label}: crossing {key[1]} {key[0]}: expected {' '.join(expected[key])}")
-                print(f"{label}: crossing {key[1]} {key[0]}: actual   "
-                      f"{' '.join(got) if got else 'missing'}")
+                where = f"{'cycle' if key[0] == 'S' else 'crossing'} {key[1]} {key[0]}"
+                print(f"{label}: {where}: expected {' '.join(expected[key])}")
+                print(f"{label}: {where}: actual   {' '.join(got) if got else 'missing'}")
+    for key in sorted(actual, key=lambda k: k[1]):
+        if key[0] == 'S' and key not in expected:
+            failures += 1
+            if failures <= 20:
+                print(f"{label}: cycle {key[1]}: SEU flags {actual[key][0]} without an upset")
     if len(sys.argv) > 4:
         n_modules = int(sys.argv[4])
         beyond = shares(actual, n_modules, 2)

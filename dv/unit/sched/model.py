@@ -15,6 +15,11 @@ REGION_ENTRIES = 256
 DESCRIPTORS = 16
 BX_MAX = 3563
 
+# triplicated registers of the scheduler, in the order the testbench numbers them
+RING_ENTRIES = 16
+GLOBAL_TARGETS = 9 + RING_ENTRIES
+MODULE_TARGETS = 4 + DESCRIPTORS + RING_ENTRIES + 6
+
 
 def fixed_words(mode, top_n):
     if mode == ENCODER:
@@ -66,6 +71,9 @@ class Scenario:
         self.count_fn = None  # (m, c) -> list of three beat counts
         self.bx = {}
         self.missing_enc = set()  # (m, c) whose encoder-side beat is left out
+        self.mask_fn = None  # (m, c) -> masked, instead of mask_prob
+        self.upsets = []  # (cycle, target, copy, bit)
+        self.required = set()  # model events the case must reach
 
     def input_settings(self, c):
         chosen = self.swaps[0][1]
@@ -87,6 +95,33 @@ class Scenario:
         return self.bx[c]
 
 
+def upset_groups(n_modules):
+    """Accepted (module flags, global flag) in the cycle of an upset, by target number.
+
+    Shared state counts on the global group: the record writer, the allocator's
+    pointer and read control, the formatter and the crossing ring. A module's
+    queue pointers and descriptors count on the module. Its fixed ring entries
+    and allocation state are not plainly part of its queues, so either group
+    is accepted for them, but never both.
+    """
+    groups = [[(0, 1)]] * GLOBAL_TARGETS
+    for m in range(n_modules):
+        own = [(1 << m, 0)]
+        either = [(1 << m, 0), (0, 1)]
+        groups += [own] * (4 + DESCRIPTORS) + [either] * (RING_ENTRIES + 6)
+    return groups
+
+
+def add_upsets(sc, seed):
+    """One upset in one copy of every triplicated register, at least two cycles apart."""
+    rng = random.Random(1000 + seed)
+    targets = list(range(GLOBAL_TARGETS + MODULE_TARGETS * sc.n_modules))
+    rng.shuffle(targets)
+    cycles = sorted(rng.sample(range(90, 9 * sc.crossings - 18, 2), len(targets)))
+    sc.upsets = [(cycle, target, rng.randrange(3), rng.randrange(1 << 16))
+                 for cycle, target in zip(cycles, targets)]
+
+
 def random_entries(rng, n):
     return [rng.randrange(1 << 13) for _ in range(n)]
 
@@ -100,7 +135,10 @@ def build_beats(sc):
         s = sc.input_settings(c)
         for m in range(sc.n_modules):
             mode = s.modes[m]
-            masked = mode == DISABLED or rng.random() < sc.mask_prob
+            if sc.mask_fn:
+                masked = mode == DISABLED or sc.mask_fn(m, c)
+            else:
+                masked = mode == DISABLED or rng.random() < sc.mask_prob
             due = c + s.latency
             bx = sc.bx_of(c)
             latents = [rng.randrange(16) for _ in range(16)] if not masked else [0] * 16
@@ -161,6 +199,7 @@ class Model:
         self.trunc_events = []  # (cycle, m, count)
         self.discard_events = []  # cycle
         self.partial = {}  # (m, c) -> list of entries so far, ok flag
+        self.reached = set()  # corner cases met, for the cases that require them
 
     # queue helpers
     def used(self, m):
@@ -219,6 +258,8 @@ class Model:
                                        sum=f['sum'], payload=payload, words=2 + len(payload),
                                        sent=0, gone=False, dropped=False))
         else:
+            if len(entries) <= free_entries:
+                self.reached.add('descriptors_full')
             self.trunc_events.append((cycle, m, 1))
             self.pending_flag[(m, c + 3)] = True
 
@@ -287,6 +328,8 @@ class Model:
             self.deficit[m] -= t
             rest -= t
             if self.deficit[m] == 0 or t == want:
+                if a[m] == elig[m] == out.cap[m] == 7 and self.deficit[m]:
+                    self.reached.add('deficit_cleared_at_cap')
                 if a[m] == elig[m]:
                     self.deficit[m] = 0
                 elif a[m] == out.cap[m]:
@@ -404,6 +447,8 @@ def write_files(sc, beats, expected, stim_path, expect_path):
             out.write(f"O {x} {s.latency} {fields}\n")
         for y in sorted(sc.flushes):
             out.write(f"F {9 * y}\n")
+        for cycle, target, copy, bit in sc.upsets:
+            out.write(f"U {cycle} {target} {copy} {bit}\n")
         for cycle, kind, f in beats:
             tag = (f"{f['mod']} {f['crossing']} {f['bx']} {f['masked']} {f['due']} {f['mode']} "
                    f"{f['top_n']}")
@@ -422,6 +467,10 @@ def write_files(sc, beats, expected, stim_path, expect_path):
             out.write(f"L {x} {words}\n")
             out.write(f"R {x} {report[0]} {report[1]} {report[2]}\n")
             out.write(f"C {x} {trunc[0]} {trunc[1]} {trunc[2]} {discard}\n")
+        groups = upset_groups(sc.n_modules)
+        for cycle, target, _, _ in sc.upsets:
+            accepted = ' '.join(f"{mask}:{flag}" for mask, flag in groups[target])
+            out.write(f"S {cycle} {accepted}\n")
 
 
 def make_scenario(name, n_modules, n_lanes, seed):
@@ -449,6 +498,33 @@ def make_scenario(name, n_modules, n_lanes, seed):
                                  q=[3, 1, 1][:nm]))]
         sc.count_fn = lambda m, c: [16, 16, 16]
         sc.crossings = 600
+    elif name == 'descriptors':
+        # one threshold module with 1 to 4 entries a record, a pool of two lanes
+        # and L = 16, so its queue fills all 16 descriptors long before the
+        # region and the next record is dropped at write
+        modes = [THRESHOLD] + [ENCODER] * (nm - 1)
+        sc.swaps = [(0, settings(16, modes, cap=[2] * nm))]
+        sc.count_fn = lambda m, c: [1 + rng.randrange(2), 0, rng.randrange(3)]
+        sc.crossings = 200
+        sc.required = {'descriptors_full'}
+    elif name == 'deficit':
+        # Every 40 crossings module 0 has exactly 7 eligible words alone, and
+        # its turn takes 5 of a quantum of 6. The 1 left over must be cleared,
+        # because all its words went. Both modules then flood, and module 0's
+        # next turn runs on a fresh quantum.
+        modes = [THRESHOLD, THRESHOLD] + [DISABLED] * (nm - 2)
+        sc.swaps = [(0, settings(8, modes, cap=[7] * nm, q=[6, 6] + [1] * (nm - 2)))]
+
+        def alone(c):
+            return c % 40 == 17
+
+        def flooding(c):
+            return 18 <= c % 40 <= 29
+
+        sc.mask_fn = lambda m, c: not (flooding(c) or (m == 0 and alone(c)))
+        sc.count_fn = lambda m, c: [10, 0, 0] if alone(c) else [16, 16, 16]
+        sc.crossings = 200
+        sc.required = {'deficit_cleared_at_cap'}
     elif name == 'gap':
         # latency drops from 16 to 6 under load, so newer records expire while
         # older ones are still being sent and the queue has holes in it
@@ -490,6 +566,7 @@ def make_scenario(name, n_modules, n_lanes, seed):
             fixed = [m for m in range(nm) if s.modes[m] in (ENCODER, TOPN)]
             if fixed:
                 sc.missing_enc.add((fixed[0], c))
+        add_upsets(sc, seed)
     else:
         raise ValueError(name)
     return sc
@@ -506,7 +583,12 @@ def main():
     args = parser.parse_args()
     sc = make_scenario(args.case, args.modules, args.lanes, args.seed)
     beats, _ = build_beats(sc)
-    expected = Model(sc).run(beats)
+    model = Model(sc)
+    expected = model.run(beats)
+    missing = sc.required - model.reached
+    if missing:
+        print(f"{args.case}: the case never reaches {', '.join(sorted(missing))}")
+        return 1
     write_files(sc, beats, expected, args.stim, args.expect)
     return 0
 

@@ -61,8 +61,10 @@ run_case() {
 run_case 3 7 directed 1
 run_case 3 7 random 1
 run_case 3 7 random 2
+run_case 3 7 descriptors 1
 run_case 3 8 gap 1
 run_case 3 8 drr 1
+run_case 3 8 deficit 1
 run_case 3 8 directed 1
 run_case 3 8 random 3
 run_case 2 5 directed 1

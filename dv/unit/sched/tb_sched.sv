@@ -10,6 +10,9 @@ module tb_sched
 
   localparam int unsigned MAX_CROSSINGS = 4096;
   localparam int unsigned RESET_CYCLES = 4;
+  localparam int unsigned GLOBAL_TARGETS = 9 + RING_DEPTH;
+  localparam int unsigned MODULE_TARGETS = 4 + DESCRIPTORS + RING_DEPTH + 6;
+  localparam int unsigned TARGETS = GLOBAL_TARGETS + MODULE_TARGETS * N_MODULES;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -94,6 +97,15 @@ module tb_sched
   beat_t th_beats[$];
   int total_cycles;
 
+  typedef struct {
+    int cycle;
+    int target;
+    int copy;
+    int bit_index;
+  } upset_t;
+
+  upset_t upsets[$];
+
   function automatic tag_t make_tag(int m, int c, int bx, int masked, int due, int mode, int top_n,
                                     int k);
     tag_t tag;
@@ -171,6 +183,13 @@ module tb_sched
         "F": begin
           code = $sscanf(line, "F %d", values[0]);
           flush_cycle.push_back(values[0]);
+        end
+        "U": begin
+          code = $sscanf(line, "U %d %d %d %d", values[0], values[1], values[2], values[3]);
+          if (values[1] >= TARGETS || values[2] > 2)
+            $fatal(1, "upset of target %0d copy %0d, only %0d targets", values[1], values[2],
+                   TARGETS);
+          upsets.push_back('{values[0], values[1], values[2], values[3]});
         end
         "E": begin
           code = $sscanf(
@@ -264,6 +283,65 @@ module tb_sched
     $fclose(fd);
   endtask
 
+  // UPSETS
+  // Each target below flips one bit of one copy when the driver names it. The
+  // bit index is taken modulo the register width.
+  event upset_request;
+  int upset_target = -1;
+  int upset_copy;
+  int upset_bit;
+  int flips[TARGETS];
+
+`define TB_FLIP(TARGET, PATH) \
+  always @(upset_request) begin \
+    if (upset_target == (TARGET)) begin \
+      PATH.copy_r[upset_copy][upset_bit % $bits(PATH.copy_r[0])] ^= 1'b1; \
+      flips[TARGET]++; \
+    end \
+  end
+
+  `TB_FLIP(0, u_dut.u_tbuf.u_run)
+  `TB_FLIP(1, u_dut.u_tbuf.u_ok)
+  `TB_FLIP(2, u_dut.u_alloc.u_work_ctrl)
+  `TB_FLIP(3, u_dut.u_alloc.u_extra)
+  `TB_FLIP(4, u_dut.u_alloc.u_ptr)
+  `TB_FLIP(5, u_dut.u_format.u_built)
+  `TB_FLIP(6, u_dut.u_format.u_shown)
+  `TB_FLIP(7, u_dut.u_format.u_report)
+  `TB_FLIP(8, u_dut.u_format.u_started)
+
+  for (genvar e = 0; e < RING_DEPTH; e++) begin : g_upset_cross
+    `TB_FLIP(9 + e, u_dut.u_ring.g_cross[e].u_cross)
+  end
+
+  for (genvar m = 0; m < N_MODULES; m++) begin : g_upset_mod
+    localparam int BASE = GLOBAL_TARGETS + MODULE_TARGETS * m;
+    localparam int RING = BASE + 4 + DESCRIPTORS;
+    localparam int ALLOC = RING + RING_DEPTH;
+
+    `TB_FLIP(BASE, u_dut.u_tbuf.g_mod[m].u_head)
+    `TB_FLIP(BASE + 1, u_dut.u_tbuf.g_mod[m].u_tail)
+    `TB_FLIP(BASE + 2, u_dut.u_tbuf.g_mod[m].u_wp)
+    `TB_FLIP(BASE + 3, u_dut.u_tbuf.g_mod[m].u_rp)
+
+    for (genvar i = 0; i < DESCRIPTORS; i++) begin : g_desc
+      `TB_FLIP(BASE + 4 + i, u_dut.u_tbuf.g_mod[m].g_desc[i].u_desc)
+    end
+
+    for (genvar e = 0; e < RING_DEPTH; e++) begin : g_ring
+      `TB_FLIP(RING + e, u_dut.u_ring.g_mod[m].g_entry[e].u_ctrl)
+    end
+
+    `TB_FLIP(ALLOC, u_dut.u_alloc.g_scan[m].u_scan)
+    `TB_FLIP(ALLOC + 1, u_dut.u_alloc.g_fetch[m].u_fetch)
+    `TB_FLIP(ALLOC + 2, u_dut.u_alloc.g_work[m].u_work)
+    `TB_FLIP(ALLOC + 3, u_dut.u_alloc.g_plan[m].u_plan)
+    `TB_FLIP(ALLOC + 4, u_dut.u_alloc.g_state[m].u_drr)
+    `TB_FLIP(ALLOC + 5, u_dut.u_alloc.g_state[m].u_flags)
+  end
+
+`undef TB_FLIP
+
   // DRIVE AND LOG
   initial begin
     string stim_path;
@@ -277,6 +355,8 @@ module tb_sched
     int topn_next;
     int th_next;
     int flush_next;
+    int upset_next;
+    logic upset_now;
     int seu_cycles;
     int extra_reads;
 
@@ -306,7 +386,9 @@ module tb_sched
     topn_next = 0;
     th_next = 0;
     flush_next = 0;
+    upset_next = 0;
     seu_cycles = 0;
+    foreach (flips[t]) flips[t] = 0;
     extra_reads = 0;
 
     repeat (RESET_CYCLES) @(negedge clk);
@@ -346,6 +428,15 @@ module tb_sched
         th_next++;
       end
 
+      upset_now = (upset_next < upsets.size()) && (upsets[upset_next].cycle == cycle);
+      if (upset_now) begin
+        upset_target = upsets[upset_next].target;
+        upset_copy = upsets[upset_next].copy;
+        upset_bit = upsets[upset_next].bit_index;
+        upset_next++;
+        ->upset_request;
+      end
+
       #0.5;
       if (lane_strobe) begin
         $fwrite(out_fd, "L %0d", cycle / 9);
@@ -359,7 +450,9 @@ module tb_sched
       end
       for (int m = 0; m < N_MODULES; m++) trunc_total[m] += int'(trunc[m]);
       discard_total += int'(fixed_discard);
-      if ((seu != '0) || seu_global) seu_cycles++;
+      if (upset_now || (seu != '0) || seu_global)
+        $fwrite(out_fd, "S %0d %0d:%0d\n", cycle, seu, seu_global);
+      if (!upset_now && ((seu != '0) || seu_global)) seu_cycles++;
       if (phase == PHASE_W'(PH_EXTRA)) extra_reads += int'(u_dut.u_alloc.extra_count);
     end
 
@@ -368,7 +461,13 @@ module tb_sched
     $display("extra buffer reads: %0d", extra_reads);
     if ($test$plusargs("require_extra") && extra_reads == 0)
       $error("no extra buffer read exercised");
-    if (seu_cycles != 0) $error("SEU reported in %0d cycles without upsets", seu_cycles);
+    if (seu_cycles != 0) $error("SEU reported in %0d cycles without an upset", seu_cycles);
+    if (upset_next != upsets.size()) $error("upsets left over");
+    if (upsets.size() != 0) begin
+      for (int t = 0; t < TARGETS; t++) begin
+        if (flips[t] != 1) $error("target %0d flipped %0d times", t, flips[t]);
+      end
+    end
     $fclose(out_fd);
     $finish;
   end
