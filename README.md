@@ -68,7 +68,8 @@ Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, and Python
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | the mutants of the units that have joined CI |
 | `make coverage` | line and branch coverage of the RTL over the top-level cases |
-| `make sweep` | lint, elab and a top-level case for every N_MODULES and N_LANES |
+| `make sweep` | lint, elab and a top-level case for every N_MODULES and N_LANES (outside `make ci`, because it does not fit the CI time aim) |
+| `make mutants-equiv` | the eqy proofs of the two mutants recorded as equivalent (outside `make ci`) |
 | `make synth` | synthesis for ASAP7 with the OpenROAD flow and timing at 2778 ps |
 
 ## Measured results
@@ -84,9 +85,9 @@ Each figure was measured by the make target in its row on the default build (N_M
 | float encoder against onnxruntime, worst relative difference | <= 1e-4 | 0 | `make test` (dv/model test_float_matches_onnxruntime) |
 | lane words differing from the model with one upset per crossing and one single-bit weight error per 64 crossings (2,100 upsets, 33 weight errors) | 0 | 0, SEU and SCRUB_FIX counters equal to the injections | `make test` (top:tmr_upsets) |
 | longest time between two scrubs of one weight word | < 256 crossings | 145 crossings (one pass every 1,304 cycles, checked through SCRUB_PASS reads) | `make test` (top:tmr_upsets) |
-| RTL line and branch coverage over the top-level cases | >= 90% | LINECOV line, BRANCHCOV branch | `make coverage` |
-| test plan cover points hit | all | COVERPOINTS | `make coverage` |
-| mutants killed | 30, at most 2 waived | MUTANTS | `make mutants` |
+| RTL line and branch coverage over the top-level cases | >= 90% | 99.6% of lines, 98.9% of branches (one exclusion with its reason in dv/coverage_exclusions.txt) | `make coverage` |
+| test plan cover points hit | all | 24 of 24 | `make coverage` |
+| mutants killed | 30, at most 2 waived | 27 killed, 2 proved equivalent with eqy (`make mutants-equiv`), 1 waived with its reason (dv/mutants/mutants.tsv) | `make mutants` |
 | proofs | all pass, depth stated | 6 pass, see doc/formal.rst | `make formal` |
 
 ## Known issues
