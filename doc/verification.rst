@@ -170,3 +170,23 @@ Open cases of the specification
 
 The cases that the specification first left open are settled in its Details section, and the model follows them.
 Where the specification leaves a cycle within a crossing free (when a drop or a fixed discard reaches its counter), the model refuses any read of that counter inside the window, so no case depends on it.
+
+Test plan cover points
+----------------------
+
+The cover points of the test plan sit in ``dv/tb/vae_tb_cover.sv``, which is bound into the top level.
+``make coverage`` sums their hits over every top-level case and fails when one is never hit, unless the known-issues list names it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - cover points
+   * - links and timer
+     - strobe error, relock flush, CRC error, lock loss, BX mismatch, misaligned status
+   * - selection and threshold records
+     - top-N with N = 12 and N = 1, a threshold beat with 16 entries and one with none, a truncation, truncations of two modules in one crossing
+   * - swaps and weights
+     - refused swap, fixed discard, scrub writeback, scrub pass, double-bit error found by the scrubber, encoder record with a corrected and with an uncorrectable weight error
+   * - register port and upsets
+     - stalled APB access, PSLVERR, interrupt, SEU in the global group and in a module group
