@@ -81,7 +81,8 @@ synth:
 	$(PYTHON) syn/report.py $(BUILD)/synth
 
 pnr:
-	$(MAKE) -C syn/pnr BUILD=$(abspath $(BUILD))/pnr
+	@echo "make pnr is not built yet, see feature:pnr in doc/known_issues.rst"
+	@exit 1
 
 clean:
 	rm -rf $(BUILD)
