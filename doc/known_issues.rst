@@ -9,7 +9,7 @@ Features not yet built
 
 - ``feature:pnr``: ``make pnr`` (place and route of the block with the OpenROAD flow at both corners, and the gate-level test of the routed netlist from X in Icarus) is not built yet. It is a release step outside the per-landing CI, and this landing is not a release.
 
-- ``feature:synth``: ``make synth`` runs the OpenROAD flow's synthesis and OpenSTA, but the full-size run did not finish in this landing (technology mapping of the flat design ran for over half an hour), so there are no cell, flop, triplicated-copy or slack figures yet. The copies of ``vae_tmr_reg`` were checked to survive Yosys on the register alone (3 x WIDTH flops kept for WIDTH 1, 8 and 13).
+- ``feature:synth``: ``make synth`` runs the OpenROAD flow's synthesis and OpenSTA, but the full-size run did not finish in this landing (technology mapping of the flat design ran for over half an hour), so there are no cell, flop, triplicated-copy or slack figures yet. The copies of ``vae_tmr_reg`` are checked to survive Yosys on the register alone by ``unit:tmr`` (3 x WIDTH flops kept for WIDTH 1, 8 and 13), not yet on the full design.
 
 Weaknesses
 ----------
