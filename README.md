@@ -57,7 +57,7 @@ The ports and registers are specified in [doc/interface.rst](doc/interface.rst),
 ## Running
 
 The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal`, `mutants` and `coverage`.
-`.ci/run` installs the Python packages (numpy, pytest, onnx, onnxruntime) into a virtual environment and runs it.
+`.ci/run` installs the Python packages (numpy, pytest, onnx, onnxruntime) into a virtual environment and runs it. One run took 37 minutes on 8 cores, a little over the half-hour aim, most of it in the 100,000-crossing case under coverage and in the mutants.
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, and Python 3.11 must be on PATH.
 
 | target | what it runs |
@@ -85,8 +85,8 @@ Each figure was measured by the make target in its row on the default build (N_M
 | float encoder against onnxruntime, worst relative difference | <= 1e-4 | 0 | `make test` (dv/model test_float_matches_onnxruntime) |
 | lane words differing from the model with one upset per crossing and one single-bit weight error per 64 crossings (2,100 upsets, 33 weight errors) | 0 | 0, SEU and SCRUB_FIX counters equal to the injections | `make test` (top:tmr_upsets) |
 | longest time between two scrubs of one weight word | < 256 crossings | 145 crossings (one pass every 1,304 cycles, checked through SCRUB_PASS reads) | `make test` (top:tmr_upsets) |
-| RTL line and branch coverage over the top-level cases | >= 90% | 99.6% of lines, 98.9% of branches (one exclusion with its reason in dv/coverage_exclusions.txt) | `make coverage` |
-| test plan cover points hit | all | 23 of 24 in the full run, and the 24th (cp_scrub_double) in the scrub_double case added after it and run on its own | `make coverage` |
+| RTL line and branch coverage over the top-level cases | >= 90% | 99.6% of lines, 99.0% of branches (one exclusion with its reason in dv/coverage_exclusions.txt) | `make coverage` |
+| test plan cover points hit | all | 24 of 24 | `make coverage` |
 | mutants killed | 30, at most 2 waived | 27 killed, 2 proved equivalent with eqy (`make mutants-equiv`), 1 waived with its reason (dv/mutants/mutants.tsv) | `make mutants` |
 | proofs | all pass, depth stated | 6 pass, see doc/formal.rst | `make formal` |
 
