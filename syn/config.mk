@@ -3,6 +3,9 @@ export DESIGN_NAME = vae_top
 export DESIGN_NICKNAME = vae_top
 export PLATFORM = asap7
 
+# The machine is shared with other jobs
+export NUM_CORES ?= 4
+
 SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 RTL_DIR := $(abspath $(SYN_DIR)/../rtl)
 export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell grep -v '^\s*$$' $(RTL_DIR)/vae.f))
