@@ -9,7 +9,7 @@ Features not yet built
 
 - ``feature:pnr``: ``make pnr`` (place and route of the block with the OpenROAD flow at both corners, and the gate-level test of the routed netlist from X in Icarus) is not built yet. It is a release step outside the per-landing CI, and this landing is not a release.
 
-- ``feature:synth``: ``make synth`` runs the OpenROAD flow's synthesis and OpenSTA, but the full-size run did not finish in this landing (technology mapping of the flat design ran for over half an hour), so there are no cell, flop, triplicated-copy or slack figures yet. The copies of ``vae_tmr_reg`` are checked to survive Yosys on the register alone by ``unit:tmr`` (3 x WIDTH flops kept for WIDTH 1, 8 and 13), not yet on the full design.
+- ``target:timing``: ``make synth`` of the full default design (717,887 cells, 92,559 flops, flat synthesis in about 106 minutes) misses 2778 ps at the slow corner by 540.7 ps (TNS -352,274 ps). Every failing path starts at ``i_bx_strobe``, which drives the timer outputs combinationally in the first-strobe and relock cycles (see ``weakness:strobe-path``) and so reaches the allocator scan, the calibration stage and the health counters within the 30% input budget. Flop to flop the worst slack is +110.6 ps, and from every other input +276 ps. Hold at the fast corner is met (+16.7 ps before clock-tree synthesis). No RTL fix round has been made yet. All 279 triplicated registers keep their three copies (11,737 flops per copy).
 
 Weaknesses
 ----------

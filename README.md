@@ -88,6 +88,8 @@ Each figure was measured by the make target in its row on the default build (N_M
 | RTL line and branch coverage over the top-level cases | >= 90% | 99.6% of lines, 99.0% of branches (one exclusion with its reason in dv/coverage_exclusions.txt) | `make coverage` |
 | test plan cover points hit | all | 24 of 24 | `make coverage` |
 | mutants killed | 30, at most 2 waived | 27 killed, 2 proved equivalent with eqy (`make mutants-equiv`), 1 waived with its reason (dv/mutants/mutants.tsv) | `make mutants` |
+| setup slack at 2778 ps, slow corner (717,887 cells, 92,559 flops) | >= 0 | -540.7 ps, all from i_bx_strobe; +110.6 ps flop to flop | `make synth` |
+| triplicated copies kept by synthesis | all | 279 registers, 11,737 flops per copy, none lost | `make synth` |
 | proofs | all pass, depth stated | 6 pass, see doc/formal.rst | `make formal` |
 
 ## Known issues
