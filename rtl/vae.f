@@ -1,6 +1,7 @@
 common/vae_pkg.sv
 common/vae_tmr_vote.sv
 common/vae_tmr_reg.sv
+common/vae_tag_pipe.sv
 common/vae_secded_enc.sv
 common/vae_secded_dec.sv
 common/vae_ram_1r1w.sv

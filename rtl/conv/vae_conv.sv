@@ -18,37 +18,37 @@ module vae_conv
   localparam int unsigned TAPS = 3;
   localparam int unsigned ROW_SUM_W = CONV_ACC_W;
   localparam int unsigned BIAS_SUM_W = BIAS_W + 1;
-  localparam int unsigned STAGE_W = $bits(werr_t) + $bits(tag_t);
 
   // TAG PIPELINE
   tag_t  [T_CONV:1] stage_tag;
   werr_t [T_CONV:1] stage_werr;
-  logic  [T_CONV:1] stage_mismatch;
+  logic  [T_CONV:1] stage_keep;
+  werr_t [T_CONV:1] stage_join;
 
-  for (genvar s = 1; s <= T_CONV; s++) begin : g_stage
-    logic [STAGE_W-1:0] stage_d;
-
-    if (s == 1) begin : g_first
-      assign stage_d = (i_flush || !i_tag.valid) ? '0 : {i_wt_err[i_tag.bank], i_tag};
-    end else begin : g_next
-      assign stage_d = i_flush ? '0 : {stage_werr[s-1], stage_tag[s-1]};
-    end
-
-    vae_tmr_reg #(
-        .WIDTH(STAGE_W)
-    ) u_tag (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_load    (1'b1),
-        .i_d       (stage_d),
-        .o_q       ({stage_werr[s], stage_tag[s]}),
-        .o_mismatch(stage_mismatch[s])
-    );
+  // first stage gating and flags
+  always_comb begin
+    stage_keep    = '1;
+    stage_keep[1] = i_tag.valid;
+    stage_join    = '0;
+    stage_join[1] = i_wt_err[i_tag.bank];
   end
 
-  assign o_tag = stage_tag[T_CONV];
+  vae_tag_pipe #(
+      .DEPTH(T_CONV)
+  ) u_tag_pipe (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_flush   (i_flush),
+      .i_tag     (i_tag),
+      .i_keep    (stage_keep),
+      .i_werr    (stage_join),
+      .o_tag     (stage_tag),
+      .o_werr    (stage_werr),
+      .o_mismatch(o_seu_global)
+  );
+
+  assign o_tag  = stage_tag[T_CONV];
   assign o_werr = stage_werr[T_CONV];
-  assign o_seu_global = |stage_mismatch;
 
   // WINDOW AND WEIGHTS
   logic [TAPS-1:0][COLS-1:0][CELL_W-1:0] window_r;  // grid rows 2k-1, 2k, 2k+1

@@ -25,7 +25,6 @@ module vae_dense
   localparam int unsigned GROUP_SIZE = CELLS_PER_CYCLE / GROUPS;
   localparam int unsigned PARTIAL_W = WEIGHT_PRODUCT_W + 2;
   localparam int unsigned START_W = BIAS_W + 1;
-  localparam int unsigned STAGE_W = $bits(werr_t) + $bits(tag_t);
 
   // stage holding each step, the record register is the last
   localparam int unsigned ST_WEIGHT = DENSE_WT_LAT;
@@ -46,49 +45,44 @@ module vae_dense
   // TAG PIPELINE
   tag_t  [ST_RECORD:1] stage_tag;
   werr_t [ST_RECORD:1] stage_werr;
-  logic  [ST_RECORD:1] stage_mismatch;
+  logic  [ST_RECORD:1] stage_keep;
+  werr_t [ST_RECORD:1] stage_join;
   logic                record_last;
 
   assign record_last = stage_tag[ST_ACC].valid
       && stage_tag[ST_ACC].slot_cycle == 2'(SLOT_CYCLES - 1);
 
-  for (genvar s = 1; s <= ST_RECORD; s++) begin : g_stage
-    logic [STAGE_W-1:0] stage_d;
+  // The slice and bias flags of the bank join where the slice arrives. The accumulate stage ORs
+  // its own flags back in after the first beat, so the record carries those of all three beats.
+  always_comb begin
+    stage_keep = '1;
+    stage_keep[1] = i_tag.valid;
+    stage_keep[ST_PRODUCT] = stage_tag[ST_WEIGHT].valid;
+    stage_keep[ST_ACC] = stage_tag[ST_PARTIAL].valid;
+    stage_keep[ST_RECORD] = record_last;
 
-    if (s == 1) begin : g_first
-      assign stage_d = (i_flush || !i_tag.valid) ? '0 : {i_werr, i_tag};
-    end else if (s == ST_PRODUCT) begin : g_weight_err
-      // slice and bias flags of the bank join here, where the slice arrives
-      werr_t weight_err;
-      assign weight_err = i_wt_slice_err | i_bias_err[stage_tag[s-1].bank];
-      assign stage_d = (i_flush || !stage_tag[s-1].valid) ? '0
-          : {stage_werr[s-1] | weight_err, stage_tag[s-1]};
-    end else if (s == ST_ACC) begin : g_werr_or
-      werr_t werr_sum;
-      assign werr_sum = (stage_tag[s-1].slot_cycle == 2'd0) ? stage_werr[s-1]
-          : stage_werr[s] | stage_werr[s-1];
-      assign stage_d = (i_flush || !stage_tag[s-1].valid) ? '0 : {werr_sum, stage_tag[s-1]};
-    end else if (s == ST_RECORD) begin : g_record
-      assign stage_d = (i_flush || !record_last) ? '0 : {stage_werr[s-1], stage_tag[s-1]};
-    end else begin : g_next
-      assign stage_d = i_flush ? '0 : {stage_werr[s-1], stage_tag[s-1]};
-    end
-
-    vae_tmr_reg #(
-        .WIDTH(STAGE_W)
-    ) u_tag (
-        .i_clk     (i_clk),
-        .i_rst_n   (i_rst_n),
-        .i_load    (1'b1),
-        .i_d       (stage_d),
-        .o_q       ({stage_werr[s], stage_tag[s]}),
-        .o_mismatch(stage_mismatch[s])
-    );
+    stage_join = '0;
+    stage_join[1] = i_werr;
+    stage_join[ST_PRODUCT] = i_wt_slice_err | i_bias_err[stage_tag[ST_WEIGHT].bank];
+    if (stage_tag[ST_PARTIAL].slot_cycle != 2'd0) stage_join[ST_ACC] = stage_werr[ST_ACC];
   end
 
-  assign o_rec_tag = stage_tag[ST_RECORD];
+  vae_tag_pipe #(
+      .DEPTH(ST_RECORD)
+  ) u_tag_pipe (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_flush   (i_flush),
+      .i_tag     (i_tag),
+      .i_keep    (stage_keep),
+      .i_werr    (stage_join),
+      .o_tag     (stage_tag),
+      .o_werr    (stage_werr),
+      .o_mismatch(o_seu_global)
+  );
+
+  assign o_rec_tag  = stage_tag[ST_RECORD];
   assign o_rec_werr = stage_werr[ST_RECORD];
-  assign o_seu_global = |stage_mismatch;
 
   // ACTIVATION DELAY
   // The activations wait here for the slice requested on their arrival.

@@ -12,6 +12,7 @@ verilator --binary --timing --assert --x-initial unique --x-assign unique -j 2 \
   "$rtl/common/vae_pkg.sv" \
   "$rtl/common/vae_tmr_vote.sv" \
   "$rtl/common/vae_tmr_reg.sv" \
+  "$rtl/common/vae_tag_pipe.sv" \
   "$rtl/conv/vae_conv.sv" \
   "$rtl/dense/vae_dense.sv" \
   "$here/tb_encoder.sv"
