@@ -602,4 +602,82 @@ module vae_alloc
         || (ELIG_W'(work_q[m].granted) <= limit_q[m]));
   end
 
+  // ALLOCATION STATE
+  // Between the scan and the commit a queue changes only by a push at its
+  // tail, and a fresh record is neither eligible nor expired, so the scan
+  // results still match a scan of the current descriptors. A record pushed
+  // after a mode leave shows a drop that the scan never saw, so the drop
+  // check covers only records older than the crossing now on the input.
+  logic after_scan;
+  logic after_fetch;
+  logic after_plan;
+  logic lanes_checked;
+
+  assign after_scan  = i_run && (i_phase >= PHASE_W'(PH_FETCH)) && (i_phase <= PHASE_W'(PH_COMMIT));
+  assign after_fetch = i_run && (i_phase >= PHASE_W'(PH_PLAN)) && (i_phase <= PHASE_W'(PH_COMMIT));
+  assign after_plan  = i_run && (i_phase > PHASE_W'(PH_PLAN)) && (i_phase <= PHASE_W'(PH_COMMIT));
+
+  always_comb begin
+    logic [5:0] lanes;
+    lanes = 6'd1;
+    for (int m = 0; m < N_MODULES; m++) begin
+      lanes = lanes + 6'(fixed_words(i_out_cfg[m].mode, i_out_cfg[m].top_n));
+      if (taking_part[m]) lanes = lanes + 6'(i_out_cfg[m].guarantee);
+    end
+    lanes_checked = 32'(lanes) <= N_LANES;
+  end
+
+  a_ptr_range :
+  assert property (@(posedge i_clk) !i_rst_n
+      || ((32'(ptr_q) < N_MODULES) && (32'(work_ptr_q) < N_MODULES)));
+
+  a_pool_account :
+  assert property (@(posedge i_clk) !i_rst_n || !after_fetch || !lanes_checked
+      || ((granted_total + 5'(rest_q)) == 5'(pool)));
+
+  for (genvar m = 0; m < N_MODULES; m++) begin : g_state_check
+    logic [DESCRIPTORS-1:0] old;
+    logic [CANDIDATES-1:0] fetched;
+    logic [LIST_W-1:0] listed;
+    logic [ELIG_W-1:0] guaranteed;
+
+    always_comb begin
+      for (int i = 0; i < DESCRIPTORS; i++) begin
+        old[i] = $signed(building - i_desc[m][i].crossing) >= $signed(CROSS_W'(ELIGIBLE_AFTER));
+      end
+      listed = '0;
+      for (int k = 0; k < CANDIDATES; k++) begin
+        fetched[k] = cand_valid_q[m][k] ? (record_q[m][k] == record_d[m][k])
+            : (record_q[m][k].remaining == '0);
+        listed = listed + LIST_W'(record_q[m][k].remaining);
+      end
+      guaranteed = (elig_q[m] < ELIG_W'(i_out_cfg[m].guarantee)) ? elig_q[m]
+          : ELIG_W'(i_out_cfg[m].guarantee);
+    end
+
+    a_scan_current :
+    assert property (@(posedge i_clk) !i_rst_n || !after_scan
+        || ((elig_q[m] == elig_words[m]) && (cand_index_q[m] == cand_index[m])
+        && (cand_valid_q[m] == cand_valid[m]) && ((drop_q[m] & ~drop[m]) == '0)
+        && ((drop[m] & old & ~drop_q[m]) == '0)));
+
+    a_fetch_current :
+    assert property (@(posedge i_clk) !i_rst_n || !after_fetch
+        || ((&fetched) && (limit_q[m] == limit_d[m])));
+
+    a_plan_current :
+    assert property (@(posedge i_clk) !i_rst_n || !after_plan
+        || ((words_q[m] == words_d[m]) && (first_start_q[m] == first_start_d[m])));
+
+    // the first candidates always hold at least the words that can be granted
+    a_list_cover :
+    assert property (@(posedge i_clk) !i_rst_n || !after_fetch
+        || (listed >= LIST_W'((elig_q[m] < ELIG_W'(POOL_MAX)) ? elig_q[m] : ELIG_W'(POOL_MAX))));
+
+    a_grant_range :
+    assert property (@(posedge i_clk) !i_rst_n || !after_fetch
+        || ((ELIG_W'(work_q[m].granted) <= limit_q[m]) && (LIST_W'(work_q[m].granted) <= listed)
+        && (!taking_part[m] || (ELIG_W'(work_q[m].granted) >= guaranteed))));
+  end
+
 endmodule

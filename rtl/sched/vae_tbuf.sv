@@ -322,4 +322,53 @@ module vae_tbuf
         || !g_mod[m].in_queue[o_tail[m][DESC_W-1:0]]);
   end
 
+  // QUEUE SHAPE
+  // Queued records lie back to back from the read pointer to the write pointer.
+  a_run_bound :
+  assert property (@(posedge i_clk) !i_rst_n || !beat || first_beat
+      || (32'(run_q) <= CELLS_PER_CYCLE * 32'(th_tag.slot_cycle)));
+
+  for (genvar m = 0; m < N_MODULES; m++) begin : g_shape
+    logic [QUEUE_W-1:0] count;
+    logic [PTR_W-1:0] filled;
+    logic [DESCRIPTORS-1:0] chained;
+    logic [DESCRIPTORS-1:0] enclosed;
+    logic [DESCRIPTORS-1:0] sized;
+
+    assign count  = o_tail[m] - o_head[m];
+    assign filled = o_wp[m] - o_rp[m];
+
+    always_comb begin
+      for (int o = 0; o < DESCRIPTORS; o++) begin
+        logic [DESC_W-1:0] index;
+        logic [PTR_W-1:0] record_end;
+        logic [PTR_W-1:0] next_start;
+        logic [PTR_W-1:0] start_offset;
+        logic [PTR_W:0] end_offset;
+        index = o_head[m][DESC_W-1:0] + DESC_W'(o);
+        record_end = o_desc[m][index].start + PTR_W'(o_desc[m][index].count);
+        next_start = (QUEUE_W'(o + 1) < count) ? o_desc[m][index+DESC_W'(1)].start : o_wp[m];
+        start_offset = o_desc[m][index].start - o_rp[m];
+        end_offset = (PTR_W + 1)'(start_offset) + (PTR_W + 1)'(o_desc[m][index].count);
+        chained[o] = (QUEUE_W'(o) >= count) || (record_end == next_start);
+        enclosed[o] = (QUEUE_W'(o) >= count) || (end_offset <= (PTR_W + 1)'(filled));
+        sized[o] = (QUEUE_W'(o) >= count) || ((o_desc[m][index].count <= ENTRY_COUNT_W'(CELLS))
+            && (o_desc[m][index].remaining <= record_words(o_desc[m][index].count)));
+      end
+    end
+
+    a_head_start :
+    assert property (@(posedge i_clk) !i_rst_n || (count == '0)
+        || (o_desc[m][o_head[m][DESC_W-1:0]].start == o_rp[m]));
+
+    a_back_to_back :
+    assert property (@(posedge i_clk) !i_rst_n || (&chained));
+
+    a_record_inside :
+    assert property (@(posedge i_clk) !i_rst_n || (&enclosed));
+
+    a_record_size :
+    assert property (@(posedge i_clk) !i_rst_n || (&sized));
+  end
+
 endmodule

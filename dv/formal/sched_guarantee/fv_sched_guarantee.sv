@@ -160,7 +160,8 @@ module fv_sched_guarantee
   end
 
   always_ff @(posedge i_clk) begin
-    if (phase_r == '0) demand_r <= demand;
+    if (!i_rst_n) demand_r <= '0;
+    else if (phase_r == '0) demand_r <= demand;
   end
 
   // PROPERTY
@@ -192,5 +193,37 @@ module fv_sched_guarantee
       assert ((granted_total == pool) || (granted_total == wanted_total));
     end
   end
+
+  // STATE INVARIANTS
+  // The allocator keeps the same facts as concurrent assertions, except the
+  // agreement of register copies, which holds only because no upset is
+  // injected in the proof.
+  always_comb begin
+    if (!first_r && i_rst_n) begin
+      assert (phase_r < PHASE_W'(PHASES));
+      assert ((u_dut.o_seu == '0) && !u_dut.o_seu_global);
+    end
+  end
+
+  fv_alloc_check #(
+      .N_MODULES(N_MODULES)
+  ) u_check (
+      .i_check       (!first_r && i_rst_n),
+      .i_phase       (phase_r),
+      .i_out_cfg     (cfg),
+      .i_desc        (desc),
+      .i_elig_q      (u_dut.elig_q),
+      .i_cand_index_q(u_dut.cand_index_q),
+      .i_cand_valid_q(u_dut.cand_valid_q),
+      .i_record_q    (u_dut.record_q),
+      .i_limit_q     (u_dut.limit_q),
+      .i_limit_d     (u_dut.limit_d),
+      .i_granted     (granted),
+      .i_ptr_q       (u_dut.ptr_q),
+      .i_work_ptr_q  (u_dut.work_ptr_q),
+      .i_rest_q      (u_dut.rest_q),
+      .i_pool        (u_dut.pool),
+      .i_extra_count (u_dut.extra_count)
+  );
 
 endmodule

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Bounded proof of the guarantee and of a full pool, depth 16 (two crossings from reset).
+# Bounded proof of the guarantee and of a full pool, depth 45 (five crossings from reset).
 set -euo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 build="${BUILD_DIR:-${TMPDIR:-/tmp}/vae_formal}/sched_guarantee"

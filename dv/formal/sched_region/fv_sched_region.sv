@@ -108,6 +108,30 @@ module fv_sched_region
     end
   end
 
+  // STATE INVARIANTS
+  // The buffer carries the same facts as concurrent assertions, except the
+  // agreement of register copies, which holds only because no upset is
+  // injected in the proof.
+  always_comb begin
+    if (!first_r) begin
+      assert (phase_r < PHASE_W'(PHASES));
+      assert ((u_dut.o_seu == '0) && !u_dut.o_seu_global);
+      if (u_dut.beat && (i_th_tag.slot_cycle != '0))
+        assert (32'(u_dut.run_q) <= CELLS_PER_CYCLE * 32'(i_th_tag.slot_cycle));
+    end
+  end
+
+  for (genvar m = 0; m < N_MODULES; m++) begin : g_queue
+    fv_queue_check u_check (
+        .i_check(!first_r),
+        .i_desc (u_dut.o_desc[m]),
+        .i_head (head[m]),
+        .i_tail (tail[m]),
+        .i_wp   (wp[m]),
+        .i_rp   (rp[m])
+    );
+  end
+
   for (genvar b = 0; b < TBUF_BANKS; b++) begin : g_bank
     logic [PTR_W-1:0] offset;
     logic [PTR_W-1:0] used;

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Bounded proof that buffer pointers and writes stay inside their module's region, depth 24.
+# Bounded proof that buffer pointers and writes stay inside their module's region, depth 27 (three crossings).
 set -euo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 build="${BUILD_DIR:-${TMPDIR:-/tmp}/vae_formal}/sched_region"

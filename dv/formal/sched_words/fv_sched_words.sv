@@ -198,4 +198,47 @@ module fv_sched_words
     end
   end
 
+  // STATE INVARIANTS
+  // The queue shape and the allocator state are checked in the region and
+  // guarantee proofs, whose environments include this one. The same facts
+  // are concurrent assertions in the RTL, except the agreement of register
+  // copies, which holds only because no upset is injected in the proof.
+  crossing_t building;
+
+  assign building = crossing_r + CROSS_W'(1);
+
+  always_comb begin
+    if (!first_r && i_rst_n) begin
+      assert (phase_r < PHASE_W'(PHASES));
+      assert ((u_tbuf.o_seu == '0) && !u_tbuf.o_seu_global);
+      assert ((u_alloc.o_seu == '0) && !u_alloc.o_seu_global);
+      if (u_tbuf.beat && (i_th_tag.slot_cycle != '0))
+        assert (32'(u_tbuf.run_q) <= CELLS_PER_CYCLE * 32'(i_th_tag.slot_cycle));
+    end
+  end
+
+  for (genvar m = 0; m < N_MODULES; m++) begin : g_invariant
+    // queue ages
+    always_comb begin
+      if (!first_r && i_rst_n) begin
+        for (int o = 0; o < DESCRIPTORS; o++) begin
+          logic [DESC_W-1:0] index;
+          crossing_t age;
+          crossing_t span;
+          index = head[m][DESC_W-1:0] + DESC_W'(o);
+          age   = building - desc[m][index].crossing;
+          span  = desc[m][index].deadline - desc[m][index].crossing;
+          if (QUEUE_W'(o) < (tail[m] - head[m])) begin
+            assert ((age >= CROSS_W'(2)) && (age <= CROSS_W'(L_MAX + TRUNC_SLACK + 1)));
+            assert ((span >= CROSS_W'(L_MIN + TRUNC_SLACK))
+                && (span <= CROSS_W'(L_MAX + TRUNC_SLACK)));
+            if (QUEUE_W'(o + 1) < (tail[m] - head[m]))
+              assert ((building - desc[m][index+DESC_W'(1)].crossing) <= age);
+            if (o == 0) assert ($signed(desc[m][index].deadline - building) >= -1);
+          end
+        end
+      end
+    end
+  end
+
 endmodule

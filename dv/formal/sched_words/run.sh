@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Bounded proof that threshold words are conserved and every drop is counted, depth 30.
+# Bounded proof that threshold words are conserved and every drop is counted, depth 36 (four crossings).
 set -euo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 build="${BUILD_DIR:-${TMPDIR:-/tmp}/vae_formal}/sched_words"
