@@ -40,3 +40,53 @@ yosys flatten
 yosys scc -expect 0
 yosys stat
 puts "elab: no latch, loop, undriven or multiply driven net"
+
+# INPUT TO OUTPUT PATHS
+# The cone walk only passes through combinational cells, so memories are mapped to flops and
+# logic first. A read port left as a memory cell would hide a path through its address.
+yosys memory -nomap
+yosys memory_map
+yosys select -assert-none t:\$mem*
+
+set allowed_inputs {i_psel i_penable}
+set allowed_outputs {o_pready o_prdata o_pslverr}
+
+proc selected_ports {build command} {
+  yosys tee -q -o $build/elab_select.txt select -list {*}$command
+  set handle [open $build/elab_select.txt r]
+  set ports {}
+  while {[gets $handle line] >= 0} {
+    if {[regexp {^vae_top/(\S+)$} [string trim $line] -> port]} {
+      lappend ports $port
+    }
+  }
+  close $handle
+  return $ports
+}
+
+set inputs [selected_ports $build {vae_top/i:*}]
+if {[llength $inputs] == 0} {
+  error "elab: no input port found for the path check"
+}
+
+# APB3 lets PREADY follow PSEL within the access cycle. If the walk misses that path it cannot
+# be trusted to find any other.
+if {[lsearch -exact [selected_ports $build {vae_top/w:i_psel %coe* vae_top/o:* %i}] o_pready] < 0} {
+  error "elab: the cone walk does not see i_psel reach o_pready"
+}
+
+set paths 0
+foreach input $inputs {
+  foreach output [selected_ports $build "vae_top/w:$input %coe* vae_top/o:* %i"] {
+    if {[lsearch -exact $allowed_inputs $input] >= 0
+        && [lsearch -exact $allowed_outputs $output] >= 0} {
+      continue
+    }
+    puts "elab: combinational path from $input to $output"
+    incr paths
+  }
+}
+if {$paths > 0} {
+  error "elab: $paths input to output path(s) without a flop"
+}
+puts "elab: [llength $inputs] inputs checked, no input reaches an output without a flop apart from the APB response"

@@ -87,7 +87,8 @@ module vae_apb
   logic [31:0] read_nxt;
   logic [31:0] read_r;
   logic [31:0] irq_enable_r;
-  logic [1:0] mismatch;
+  logic [2:0] mismatch;
+  logic ready_q;
   logic [1:0] region;
   logic [MOD_W-1:0] page;
   logic [7:0] offset;
@@ -269,7 +270,7 @@ module vae_apb
     end
   end
 
-  assign complete = i_rst_n && access && !stall;
+  assign complete = ready_q && access && !stall;
   assign write = complete && decode_r.write && !error;
 
   always_comb begin
@@ -289,7 +290,20 @@ module vae_apb
       .o_mismatch(mismatch[0])
   );
 
-  assign o_pready = i_rst_n && !(access && stall);
+  // PREADY follows PSEL and PENABLE within the access cycle, as APB3 allows, but never the
+  // reset pin. It drops from the cycle after the first reset edge.
+  vae_tmr_reg #(
+      .WIDTH(1)
+  ) u_ready (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (1'b1),
+      .o_q       (ready_q),
+      .o_mismatch(mismatch[2])
+  );
+
+  assign o_pready = ready_q && !(access && stall);
   assign o_pslverr = complete && error;
   assign o_prdata = (decode_r.target == REG_SHADOW_WORD || decode_r.target == REG_ACTIVE_WORD)
       && !decode_r.error ? i_bank_read_data : read_r;

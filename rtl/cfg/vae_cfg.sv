@@ -354,7 +354,9 @@ module vae_cfg
   ) || o_out_latency != $past(
       o_out_latency
   )) |-> i_run && i_phase == '0);
+  // The first reset cycle may still complete an access, so PREADY is checked from the second.
+  // A sequence rather than $past keeps the check off the first simulated edge.
   a_pready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_pready);
+  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_pready);
 
 endmodule

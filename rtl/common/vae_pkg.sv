@@ -162,7 +162,7 @@ package vae_pkg;
   } out_cfg_t;
 
   typedef struct packed {
-    logic [LAT_W-1:0] latency;
+    logic [LAT_W-1:0]   latency;
     logic [COUNT_W-1:0] bcr_delay;
     logic [COUNT_W-1:0] lock_count;
     logic [COUNT_W-1:0] unlock_count;
@@ -293,7 +293,7 @@ package vae_pkg;
     logic signed [WEIGHT_PRODUCT_W-1:0] weight_ext;
     logic signed [WEIGHT_PRODUCT_W-1:0] value_ext;
     weight_ext = $signed({{CELL_W{weight[WEIGHT_W-1]}}, weight});
-    value_ext = $signed({{WEIGHT_W{1'b0}}, value});
+    value_ext  = $signed({{WEIGHT_W{1'b0}}, value});
     return weight_ext * value_ext;
   endfunction
 

@@ -49,7 +49,7 @@ module vae_timer
   logic                      bx_zero;
 
   // STROBE CHECK
-  assign start = i_rst_n && !run_r && i_bx_strobe;
+  assign start = !run_r && i_bx_strobe;
   assign strobe_wrong = run_r && i_bx_strobe && phase_r != '0;
   assign strobe_repeat = strobe_wrong && wrong_count_r != '0 && wrong_phase_r == phase_r;
   assign relock = strobe_repeat && wrong_count_r == WRONG_W'(STROBE_RELOCK - 1);

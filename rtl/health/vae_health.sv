@@ -225,12 +225,27 @@ module vae_health
   );
 
   // OUTPUTS
-  // The status flops clear only at the first reset edge, so the interrupt is also gated by the
-  // reset to keep it low for the whole of reset.
-  assign o_irq = i_rst_n && |(o_irq_status & i_irq_enable);
-  assign o_seu_global = |mismatch;
+  logic irq_mismatch;
+
+  vae_tmr_reg #(
+      .WIDTH(1)
+  ) u_irq (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (|(o_irq_status & i_irq_enable)),
+      .o_q       (o_irq),
+      .o_mismatch(irq_mismatch)
+  );
+
+  assign o_seu_global = |mismatch || irq_mismatch;
 
   // ASSERTIONS
+  // verilog_format: off
+  a_irq_delay: assert property (@(posedge i_clk)
+      !i_rst_n || !$past(i_rst_n) || o_irq == $past(|(o_irq_status & i_irq_enable)));
+  // verilog_format: on
+
   for (genvar irq_bit = 0; irq_bit < 32; irq_bit++) begin : g_irq_check
     a_set_wins :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,6 +8,7 @@ module vae_format
     input  logic                                                             i_clk,
     input  logic                                                             i_rst_n,
     input  logic                                                             i_run,
+    input  logic                                                             i_flush,
     input  logic       [   PHASE_W-1:0]                                      i_phase,
     input  crossing_t                                                        i_crossing,
     input  out_cfg_t   [ N_MODULES-1:0]                                      i_out_cfg,
@@ -152,54 +153,35 @@ module vae_format
     end
   end
 
+  // LANE REGISTERS
+  // A relock boundary has no commit before it, so it gets no strobe. The lanes are cleared in
+  // the cycle after it to avoid sending the old words twice.
   logic [N_LANES-1:0][LANE_W-1:0] lane_r;
+  logic strobe_mismatch;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) lane_r <= '0;
     else if (at_commit) lane_r <= lanes;
+    else if (i_flush) lane_r <= '0;
   end
 
-  // A relock cuts the building crossing short before its last phase, so the
-  // lane register still holds the crossing before. Show zeros instead to
-  // avoid sending its threshold words twice.
-  logic built_q;
-  logic shown_q;
-  logic show;
-  logic built_mismatch;
-  logic shown_mismatch;
-
   vae_tmr_reg #(
       .WIDTH(1)
-  ) u_built (
+  ) u_strobe (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_load    (at_commit || (i_run && (i_phase == '0))),
+      .i_load    (1'b1),
       .i_d       (at_commit),
-      .o_q       (built_q),
-      .o_mismatch(built_mismatch)
+      .o_q       (o_lane_strobe),
+      .o_mismatch(strobe_mismatch)
   );
 
-  vae_tmr_reg #(
-      .WIDTH(1)
-  ) u_shown (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_load    (i_run && (i_phase == '0)),
-      .i_d       (built_q),
-      .o_q       (shown_q),
-      .o_mismatch(shown_mismatch)
-  );
-
-  assign show = (i_run && (i_phase == '0)) ? built_q : shown_q;
-  // The lanes read zero from the first cycle of a reset, before the registers clear at the next edge.
-  assign o_lane_data = (i_rst_n && show) ? lane_r : '0;
+  assign o_lane_data = lane_r;
 
   // REPORT
-  logic started_q;
   logic [N_MODULES-1:0] late_d;
   logic [N_MODULES-1:0] missing_d;
   logic report_mismatch;
-  logic started_mismatch;
 
   always_comb begin
     for (int m = 0; m < N_MODULES; m++) begin
@@ -220,22 +202,8 @@ module vae_format
       .o_mismatch(report_mismatch)
   );
 
-  vae_tmr_reg #(
-      .WIDTH(1)
-  ) u_started (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_load    (at_commit),
-      .i_d       (1'b1),
-      .o_q       (started_q),
-      .o_mismatch(started_mismatch)
-  );
-
-  // The strobe follows the timer rather than the last build, so a crossing
-  // shortened by a relock still gets one.
-  assign o_lane_strobe = i_rst_n && i_run && (i_phase == '0) && started_q;
-  assign o_rpt_valid   = o_lane_strobe;
-  assign o_seu_global  = report_mismatch || started_mismatch || built_mismatch || shown_mismatch;
+  assign o_rpt_valid  = o_lane_strobe;
+  assign o_seu_global = report_mismatch || strobe_mismatch;
 
   // ASSERTIONS
   logic [3:0] fixed_end;
@@ -256,5 +224,8 @@ module vae_format
 
   a_no_overdue :
   assert property (@(posedge i_clk) !i_rst_n || !at_commit || (overdue == '0));
+
+  a_no_strobe_at_relock :
+  assert property (@(posedge i_clk) !i_rst_n || !i_flush || !o_lane_strobe);
 
 endmodule

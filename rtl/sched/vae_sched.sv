@@ -166,6 +166,7 @@ module vae_sched
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_run              (i_run),
+      .i_flush            (i_flush),
       .i_phase            (i_phase),
       .i_crossing         (i_crossing),
       .i_out_cfg          (i_out_cfg),
@@ -255,5 +256,54 @@ module vae_sched
         && (i_phase == PHASE_W'(SLOT_CYCLES * m) + PHASE_W'(i_th_tag.slot_cycle))));
   end
 `endif
+
+
+  // QUEUE AGES
+  // Records wait in input-crossing order and the oldest is at most one
+  // crossing past its deadline, so no crossing difference in the allocator
+  // wraps. A record is queued two crossings before the one being built.
+  for (genvar m = 0; m < N_MODULES; m++) begin : g_age_check
+    logic [QUEUE_W-1:0] count;
+    logic [DESCRIPTORS-1:0] aged;
+    logic [DESCRIPTORS-1:0] ordered;
+    logic [DESCRIPTORS-1:0] spanned;
+    crossing_t head_slack;
+
+    assign count = tail[m] - head[m];
+    assign head_slack = desc[m][head[m][DESC_W-1:0]].deadline - building + CROSS_W'(1);
+
+    always_comb begin
+      for (int o = 0; o < DESCRIPTORS; o++) begin
+        logic [DESC_W-1:0] index;
+        crossing_t age;
+        crossing_t next_age;
+        crossing_t span;
+        index = head[m][DESC_W-1:0] + DESC_W'(o);
+        age = building - desc[m][index].crossing;
+        next_age = building - desc[m][index+DESC_W'(1)].crossing;
+        span = desc[m][index].deadline - desc[m][index].crossing;
+        aged[o] = (QUEUE_W'(o) >= count)
+            || ((age >= CROSS_W'(2)) && (age <= CROSS_W'(L_MAX + TRUNC_SLACK + 1)));
+        ordered[o] = (QUEUE_W'(o + 1) >= count) || (next_age <= age);
+        spanned[o] = (QUEUE_W'(o) >= count) || ((span >= CROSS_W'(L_MIN + TRUNC_SLACK))
+            && (span <= CROSS_W'(L_MAX + TRUNC_SLACK)));
+      end
+    end
+
+    a_queue_age :
+    assert property (@(posedge i_clk) !i_rst_n || (&aged));
+
+    a_queue_order :
+    assert property (@(posedge i_clk) !i_rst_n || (&ordered));
+
+    a_deadline_span :
+    assert property (@(posedge i_clk) !i_rst_n || (&spanned));
+
+    // A relock boundary skips the commit that would have dropped an expired head, and the
+    // flush in that cycle empties the queue instead.
+    a_head_deadline :
+    assert property (@(posedge i_clk) !i_rst_n || i_flush || (count == '0)
+        || !head_slack[CROSS_W-1]);
+  end
 
 endmodule

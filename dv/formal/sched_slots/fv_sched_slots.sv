@@ -8,6 +8,7 @@ module fv_sched_slots
     input logic                                                             i_clk,
     input logic                                                             i_rst_n,
     input logic                                                             i_run,
+    input logic                                                             i_flush,
     input logic       [   PHASE_W-1:0]                                      i_phase,
     input crossing_t                                                        i_crossing,
     input out_cfg_t   [ N_MODULES-1:0]                                      i_out_cfg,
@@ -36,6 +37,7 @@ module fv_sched_slots
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_run              (i_run),
+      .i_flush            (i_flush),
       .i_phase            (i_phase),
       .i_crossing         (i_crossing),
       .i_out_cfg          (i_out_cfg),
@@ -69,6 +71,17 @@ module fv_sched_slots
 
   always_comb begin
     if (first_r) assume (!i_rst_n);
+  end
+
+  // RELOCK
+  // The timer flushes only at a relock boundary, which is phase 0 and never follows the last
+  // phase of a crossing, because a relock needs a strobe in a wrong phase.
+  logic commit_r = 1'b0;
+
+  always_ff @(posedge i_clk) commit_r <= i_run && (i_phase == PHASE_W'(PH_COMMIT));
+
+  always_comb begin
+    assume (!i_flush || (i_run && (i_phase == '0) && !commit_r));
   end
 
   // SETTINGS THAT PASS THE SWAP CHECK
@@ -122,17 +135,19 @@ module fv_sched_slots
     end else if (i_run && (i_phase == PHASE_W'(PH_COMMIT))) begin
       fixed_lane_r  <= fixed_lane;
       fixed_value_r <= fixed_value;
+    end else if (i_flush) begin
+      fixed_value_r <= '0;
     end
   end
 
   // PROPERTY
-  // A crossing is either blanked whole or carries its fixed words in place.
+  // A crossing is either blanked whole or carries its fixed words in place, on the lane
+  // register and so on the port.
   always_comb begin
     if (!first_r && i_rst_n) begin
       for (int n = 0; n < N_LANES; n++) begin
         if (fixed_lane_r[n]) begin
-          assert (u_dut.lane_r[n] == fixed_value_r[n]);
-          if (u_dut.show) assert (lane_data[n] == fixed_value_r[n]);
+          assert (lane_data[n] == fixed_value_r[n]);
         end
       end
     end

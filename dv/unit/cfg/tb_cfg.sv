@@ -247,6 +247,28 @@ module tb_cfg;
     check(last_err, $sformatf("read of 0x%03h gave no PSLVERR", addr));
   endtask
 
+  // Releases the reset with a read set up in the same cycle. PREADY stays low in that cycle and
+  // the read completes in the next one.
+  task automatic release_with_read(input logic [11:0] addr, input logic [31:0] want);
+    @(negedge clk);
+    rst_n = 1'b1;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = addr;
+    @(posedge clk);
+    check(!pready, "PREADY in the first cycle after reset");
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready, $sformatf("read of 0x%03h set up in the first cycle after reset", addr));
+    check(!pslverr, $sformatf("read of 0x%03h gave PSLVERR", addr));
+    check_eq(prdata, want, $sformatf("read of 0x%03h", addr));
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
   task automatic idle(input int n);
     repeat (n) @(posedge clk);
   endtask
@@ -315,11 +337,7 @@ module tb_cfg;
   initial begin
     void'($urandom(SEED));
     repeat (5) @(posedge clk);
-    @(negedge clk);
-    rst_n = 1'b1;
-    @(posedge clk);
-    // An access set up in the first cycle after reset must be taken.
-    read_expect(12'h000, 32'h5641_4501);
+    release_with_read(12'h000, 32'h5641_4501);
 
     test_reset_values();
     test_access_types();
@@ -334,6 +352,7 @@ module tb_cfg;
     test_scrubber();
     test_scrub_vs_apb();
     test_reset_mid();
+    test_reset_access();
 
     $display("tb_cfg N_MODULES=%0d N_LANES=%0d: %0d checks, %0d errors", N_MODULES, N_LANES,
              checks, errors);

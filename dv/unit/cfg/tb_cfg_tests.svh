@@ -692,3 +692,58 @@ task automatic test_reset_mid();
   write_ok(12'h00C, 32'h1);
   read_expect(12'h010, 32'h1);
 endtask
+
+// ACCESS IN THE FIRST RESET CYCLE
+// The outputs keep their values until the first reset edge, so an access phase in the first
+// reset cycle completes. Its write is lost to the reset and its read data is from before.
+task automatic first_reset_access(input logic write, input logic [11:0] addr,
+                                  input logic [31:0] data, input logic [31:0] want);
+  @(negedge clk);
+  psel = 1'b1;
+  penable = 1'b0;
+  pwrite = write;
+  paddr = addr;
+  pwdata = data;
+  @(negedge clk);
+  penable = 1'b1;
+  rst_n = 1'b0;
+  @(posedge clk);
+  check(pready, $sformatf("PREADY for 0x%03h in the first reset cycle", addr));
+  check(!pslverr, $sformatf("PSLVERR for 0x%03h in the first reset cycle", addr));
+  if (!write) check_eq(prdata, want, $sformatf("read of 0x%03h in the first reset cycle", addr));
+
+  // PSEL and PENABLE are held high, which must not bring PREADY back during reset.
+  repeat (3) begin
+    @(posedge clk);
+    check(!pready, "PREADY after the first reset edge");
+  end
+  @(negedge clk);
+  psel = 1'b0;
+  penable = 1'b0;
+  pwrite = 1'b0;
+  @(posedge clk);
+  check(!pready, "PREADY while in reset");
+endtask
+
+task automatic test_reset_access();
+  logic [31:0] data;
+  $display("access in the first reset cycle");
+  timer_start = 1'b1;
+  wait_idle();
+  write_ok(12'h040, 32'd12);
+  first_reset_access(1'b0, 12'h040, '0, 32'd12);
+  release_with_read(12'h040, 32'd8);
+
+  data = $urandom;
+  write_ok(12'h408, data);
+  read_expect(12'h408, data);
+  write_ok(12'h040, 32'd12);
+  first_reset_access(1'b1, 12'h040, 32'd10, '0);
+  release_with_read(12'h040, 32'd8);
+  first_reset_access(1'b1, 12'h40C, 32'h1234_5678, '0);
+  release_with_read(12'h40C, '0);
+  read_expect(12'h408, '0);
+  for (int b = 0; b < 2; b++)
+    for (int w = 0; w < WORDS; w++)
+      check_eq(dut.u_wbank.mem_r[b][w], '0, "weight word after a write in the first reset cycle");
+endtask

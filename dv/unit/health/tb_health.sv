@@ -4,6 +4,7 @@ module tb_health;
 
   localparam int unsigned N_MODULES = 3;
   localparam int unsigned CYCLES = 40000;
+  localparam int unsigned RESET_AT[2] = '{24000, 36000};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -75,9 +76,12 @@ module tb_health;
   int exp_mod[N_MODULES][MOD_COUNTERS];
   int exp_glob[GLOB_COUNTERS];
   bit [31:0] exp_status;
+  bit exp_irq;
   bit [N_MODULES-1:0] last_misaligned;
   int unsigned errors = 0;
   int unsigned saturated = 0;  // counter-cycles at 0xFFFF
+  int unsigned irq_cycles = 0;
+  int unsigned resets_with_irq = 0;
   bit upset_now = 1'b0;
 
   function automatic int add(input int count, input int step, input bit clear_now);
@@ -89,6 +93,7 @@ module tb_health;
     foreach (exp_mod[m, c]) exp_mod[m][c] = 0;
     foreach (exp_glob[c]) exp_glob[c] = 0;
     exp_status = '0;
+    exp_irq = 1'b0;
     last_misaligned = '0;
   endtask
 
@@ -124,6 +129,7 @@ module tb_health;
     set[2] = scrub_dbe || (encoder && rec_werr.dbe);
     set[3] = swap_refused;
     set[4] = seu != 0 || seu_global;
+    exp_irq = |(exp_status & irq_enable);
     exp_status = (exp_status & ~irq_w1c) | set;
     last_misaligned = misaligned;
   endtask
@@ -132,13 +138,13 @@ module tb_health;
     bit bad = 0;
     foreach (exp_mod[m, c]) if (int'(mod_counters[m][c]) != exp_mod[m][c]) bad = 1;
     foreach (exp_glob[c]) if (int'(glob_counters[c]) != exp_glob[c]) bad = 1;
-    if (irq_status != exp_status || irq != |(exp_status & irq_enable)) bad = 1;
+    if (irq_status != exp_status || irq !== exp_irq) bad = 1;
     if (health_seu != upset_now) bad = 1;
     if (bad) begin
       errors++;
       if (errors <= 10) begin
-        $display("ERROR %0t: status %h exp %h irq %b seu %b exp %b", $time, irq_status, exp_status,
-                 irq, health_seu, upset_now);
+        $display("ERROR %0t: status %h exp %h irq %b exp %b seu %b exp %b", $time, irq_status,
+                 exp_status, irq, exp_irq, health_seu, upset_now);
         foreach (exp_glob[c])
         $display("  global %0d: %0d exp %0d", c, glob_counters[c], exp_glob[c]);
         foreach (exp_mod[m, c])
@@ -177,10 +183,11 @@ module tb_health;
   task automatic inject();
     int unsigned copy = $urandom % 3;
     int unsigned bit_index = $urandom % CTR_W;
-    case ($urandom % 4)
+    case ($urandom % 5)
       0: dut.g_global[GCTR_SEU].u_count.copy_r[copy][bit_index] ^= 1'b1;
       1: dut.g_global[GCTR_WATCHDOG].u_count.copy_r[copy][bit_index] ^= 1'b1;
       2: dut.g_module[1].g_counter[CTR_TRUNC].u_count.copy_r[copy][bit_index] ^= 1'b1;
+      3: dut.u_irq.copy_r[copy] ^= 1'b1;
       default: dut.u_irq_module.copy_r[copy][bit_index%(4*N_MODULES)] ^= 1'b1;
     endcase
   endtask
@@ -198,21 +205,30 @@ module tb_health;
     end
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       drive(cycle < CYCLES / 2 ? 2 : 40);
+
+      // Two reset cycles. The first one still shows the interrupt from before.
+      rst_n = 1'b1;
+      foreach (RESET_AT[r]) if (cycle == RESET_AT[r] || cycle == RESET_AT[r] + 1) rst_n = 1'b0;
+      if (!rst_n && exp_irq) resets_with_irq++;
+
       upset_now = 1'b0;
       @(negedge clk);
-      if ($urandom % 11 == 0) begin
+      if (rst_n && $urandom % 11 == 0) begin
         inject();
         upset_now = 1'b1;
       end
       #1;
       compare();
+      if (irq) irq_cycles++;
       @(posedge clk);
-      model_edge();
+      if (rst_n) model_edge();
+      else model_reset();
       foreach (exp_mod[m, c]) if (exp_mod[m][c] == 16'hFFFF) saturated++;
       #1;
     end
-    $display("cycles %0d, saturated counter cycles %0d, errors %0d", CYCLES, saturated, errors);
-    if (errors == 0 && saturated > 0) $display("PASS");
+    $display("cycles %0d, saturated counter cycles %0d, interrupt cycles %0d, errors %0d", CYCLES,
+             saturated, irq_cycles, errors);
+    if (errors == 0 && saturated > 0 && irq_cycles > 0 && resets_with_irq > 0) $display("PASS");
     else $display("FAIL");
     $finish;
   end

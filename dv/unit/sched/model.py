@@ -17,7 +17,7 @@ BX_MAX = 3563
 
 # triplicated registers of the scheduler, in the order the testbench numbers them
 RING_ENTRIES = 16
-GLOBAL_TARGETS = 9 + RING_ENTRIES
+GLOBAL_TARGETS = 7 + RING_ENTRIES
 MODULE_TARGETS = 4 + DESCRIPTORS + RING_ENTRIES + 6
 
 
@@ -67,6 +67,7 @@ class Scenario:
         self.rng = random.Random(seed)
         self.swaps = []  # (X, Settings)
         self.flushes = set()
+        self.cut = {}  # relock crossing -> phases its predecessor keeps
         self.mask_prob = 0.0
         self.count_fn = None  # (m, c) -> list of three beat counts
         self.bx = {}
@@ -88,6 +89,10 @@ class Scenario:
             if i == 0 or sx + s.latency <= x:
                 chosen = s
         return chosen
+
+    def skipped(self, cycle):
+        """Cycles cut from the crossing before a relock boundary."""
+        return any(9 * (y - 1) + self.cut[y] <= cycle < 9 * y for y in self.flushes)
 
     def bx_of(self, c):
         if c not in self.bx:
@@ -117,7 +122,8 @@ def add_upsets(sc, seed):
     rng = random.Random(1000 + seed)
     targets = list(range(GLOBAL_TARGETS + MODULE_TARGETS * sc.n_modules))
     rng.shuffle(targets)
-    cycles = sorted(rng.sample(range(90, 9 * sc.crossings - 18, 2), len(targets)))
+    free = [c for c in range(90, 9 * sc.crossings - 18, 2) if not sc.skipped(c)]
+    cycles = sorted(rng.sample(free, len(targets)))
     sc.upsets = [(cycle, target, rng.randrange(3), rng.randrange(1 << 16))
                  for cycle, target in zip(cycles, targets)]
 
@@ -175,7 +181,7 @@ def build_beats(sc):
     # a flush throws away every beat still in the pipeline at its boundary
     kept = []
     for cycle, kind, f in beats:
-        lost = any(f['crossing'] < x and cycle >= 9 * x for x in sc.flushes)
+        lost = any(f['crossing'] < x and cycle >= 9 * x for x in sc.flushes) or sc.skipped(cycle)
         if not lost and cycle < 9 * sc.crossings:
             kept.append((cycle, kind, f))
     kept.sort(key=lambda b: (b[0], b[1]))
@@ -425,8 +431,10 @@ class Model:
                     self.topn_beat(f)
                 else:
                     self.th_beat(cycle, f)
+            # A relock boundary cuts the crossing before it short of its commit, so the allocation
+            # made for it is never used and the crossing is not sent.
             x = y + 1
-            if x < sc.crossings:
+            if x < sc.crossings and x not in sc.flushes:
                 lanes, report, a = self.allocate(x, 9 * x - 1)
                 trunc = [0] * 3
                 for cycle, m, count in self.trunc_events:
@@ -446,7 +454,7 @@ def write_files(sc, beats, expected, stim_path, expect_path):
                               for m in range(sc.n_modules))
             out.write(f"O {x} {s.latency} {fields}\n")
         for y in sorted(sc.flushes):
-            out.write(f"F {9 * y}\n")
+            out.write(f"F {9 * y} {sc.cut[y]}\n")
         for cycle, target, copy, bit in sc.upsets:
             out.write(f"U {cycle} {target} {copy} {bit}\n")
         for cycle, kind, f in beats:
@@ -560,7 +568,9 @@ def make_scenario(name, n_modules, n_lanes, seed):
             sc.swaps.append((x, s))
             x += s.latency + rng.randint(1, 30)
         sc.count_fn = lambda m, c: [rng.choice([0, 1, 5, 16]) for _ in range(3)]
+        # The first relock comes one cycle early, in the commit phase, the second earlier still.
         sc.flushes = {crossings // 2, crossings // 2 + 40}
+        sc.cut = {crossings // 2: 8, crossings // 2 + 40: 1 + (5 * seed) % 8}
         for c in range(100, crossings, 50):
             s = sc.input_settings(c)
             fixed = [m for m in range(nm) if s.modes[m] in (ENCODER, TOPN)]

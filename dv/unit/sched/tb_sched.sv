@@ -10,7 +10,8 @@ module tb_sched
 
   localparam int unsigned MAX_CROSSINGS = 4096;
   localparam int unsigned RESET_CYCLES = 4;
-  localparam int unsigned GLOBAL_TARGETS = 9 + RING_DEPTH;
+  localparam int unsigned END_RESET = 5;  // starts in phase 4 of the last crossing
+  localparam int unsigned GLOBAL_TARGETS = 7 + RING_DEPTH;
   localparam int unsigned MODULE_TARGETS = 4 + DESCRIPTORS + RING_DEPTH + 6;
   localparam int unsigned TARGETS = GLOBAL_TARGETS + MODULE_TARGETS * N_MODULES;
 
@@ -92,6 +93,7 @@ module tb_sched
   out_cfg_t [N_MODULES-1:0] cfg_of[MAX_CROSSINGS];
   int latency_of[MAX_CROSSINGS];
   int flush_cycle[$];
+  int flush_cut[$];  // phases kept by the crossing before each relock boundary
   beat_t enc_beats[$];
   beat_t topn_beats[$];
   beat_t th_beats[$];
@@ -181,8 +183,10 @@ module tb_sched
           end
         end
         "F": begin
-          code = $sscanf(line, "F %d", values[0]);
+          code = $sscanf(line, "F %d %d", values[0], values[1]);
+          if (code != 2 || values[1] < 1 || values[1] > 8) $fatal(1, "bad relock line: %s", line);
           flush_cycle.push_back(values[0]);
+          flush_cut.push_back(values[1]);
         end
         "U": begin
           code = $sscanf(line, "U %d %d %d %d", values[0], values[1], values[2], values[3]);
@@ -305,13 +309,11 @@ module tb_sched
   `TB_FLIP(2, u_dut.u_alloc.u_work_ctrl)
   `TB_FLIP(3, u_dut.u_alloc.u_extra)
   `TB_FLIP(4, u_dut.u_alloc.u_ptr)
-  `TB_FLIP(5, u_dut.u_format.u_built)
-  `TB_FLIP(6, u_dut.u_format.u_shown)
-  `TB_FLIP(7, u_dut.u_format.u_report)
-  `TB_FLIP(8, u_dut.u_format.u_started)
+  `TB_FLIP(5, u_dut.u_format.u_strobe)
+  `TB_FLIP(6, u_dut.u_format.u_report)
 
   for (genvar e = 0; e < RING_DEPTH; e++) begin : g_upset_cross
-    `TB_FLIP(9 + e, u_dut.u_ring.g_cross[e].u_cross)
+    `TB_FLIP(7 + e, u_dut.u_ring.g_cross[e].u_cross)
   end
 
   for (genvar m = 0; m < N_MODULES; m++) begin : g_upset_mod
@@ -341,6 +343,26 @@ module tb_sched
   end
 
 `undef TB_FLIP
+
+  // A relock boundary cuts the crossing before it short, so its last cycles never happen.
+  function automatic bit skipped(input int cycle);
+    foreach (flush_cycle[f]) begin
+      if (cycle >= flush_cycle[f] - 9 + flush_cut[f] && cycle < flush_cycle[f]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // LANE CHECKS
+  // Between strobes the lanes hold the words of the last strobe. After a relock boundary R they
+  // hold them in R and read zero from R + 1 to the next boundary.
+  logic [N_LANES-1:0][LANE_W-1:0] held;
+  int lane_errors = 0;
+  int relocks_seen = 0;
+
+  task automatic lane_error(input string what);
+    lane_errors++;
+    if (lane_errors <= 10) $error("%s", what);
+  endtask
 
   // DRIVE AND LOG
   initial begin
@@ -391,15 +413,29 @@ module tb_sched
     foreach (flips[t]) flips[t] = 0;
     extra_reads = 0;
 
-    repeat (RESET_CYCLES) @(negedge clk);
+    // Every negedge below comes after the first reset edge.
+    held = '0;
+    repeat (RESET_CYCLES) begin
+      @(negedge clk);
+      if (lane_data != '0 || lane_strobe || rpt_valid) lane_error("lanes not cleared by reset");
+    end
     rst_n = 1'b1;
 
     for (cycle = 0; cycle < total_cycles; cycle++) begin
+      if (skipped(cycle)) continue;
       @(negedge clk);
       x = cycle / 9 + 1;
       run = 1'b1;
       phase = PHASE_W'(cycle % 9);
       crossing = CROSS_W'(cycle / 9);
+
+      // Reset over the last cycles. The timer stops from the cycle after the first reset edge.
+      if (cycle >= total_cycles - END_RESET) rst_n = 1'b0;
+      if (cycle > total_cycles - END_RESET) begin
+        run = 1'b0;
+        phase = '0;
+        crossing = '0;
+      end
       out_cfg = cfg_of[x];
       out_latency = LAT_W'(latency_of[x]);
       flush = (flush_next < flush_cycle.size()) && (flush_cycle[flush_next] == cycle);
@@ -438,6 +474,22 @@ module tb_sched
       end
 
       #0.5;
+      if (!rst_n && cycle > total_cycles - END_RESET) begin
+        if (lane_data != '0 || lane_strobe || rpt_valid)
+          lane_error($sformatf("lanes not zero in cycle %0d after the first reset edge", cycle));
+      end else if (flush) begin
+        relocks_seen++;
+        if (lane_strobe) lane_error($sformatf("lane strobe at the relock boundary %0d", cycle));
+        if (lane_data != held)
+          lane_error($sformatf("lanes changed at the relock boundary %0d", cycle));
+      end else if (lane_strobe && phase != '0) begin
+        lane_error($sformatf("lane strobe in phase %0d, cycle %0d", phase, cycle));
+      end else if (!lane_strobe && lane_data != held) begin
+        lane_error($sformatf("lanes changed without a strobe in cycle %0d", cycle));
+      end
+      if (lane_strobe) held = lane_data;
+      if (flush) held = '0;
+
       if (lane_strobe) begin
         $fwrite(out_fd, "L %0d", cycle / 9);
         for (int n = 0; n < N_LANES; n++) $fwrite(out_fd, " %08x", lane_data[n]);
@@ -458,6 +510,8 @@ module tb_sched
 
     if (enc_next != enc_beats.size() || th_next != th_beats.size() || topn_next != topn_beats.size())
       $error("beats left over");
+    if (relocks_seen != flush_cycle.size())
+      $error("%0d relock boundaries driven, %0d expected", relocks_seen, flush_cycle.size());
     $display("extra buffer reads: %0d", extra_reads);
     if ($test$plusargs("require_extra") && extra_reads == 0)
       $error("no extra buffer read exercised");
