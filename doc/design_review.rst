@@ -4,6 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had only the requirements and the plan.
 They worked concrete cases through it and reported the faults they could show.
 A second review of the plan added the R-rows.
+For timing closure the strobe and BCR pins are now sampled before the timer acts, and every output port comes from a flop.
+That change got the same kind of review and added the T-rows.
+A code review of the landed block added the C-rows.
 Each row gives the failing case, its severity, the fix now in the specification or the reason for none, and the test that covers it.
 Tests named ``top:NAME`` are top-level cases run by ``make test``, ``unit:NAME`` are unit testbenches and ``formal:NAME`` are proofs run by ``make formal``.
 
@@ -86,3 +89,43 @@ Tests named ``top:NAME`` are top-level cases run by ``make test``, ``unit:NAME``
      - medium
      - Isolated wrong-phase strobes are counted and ignored. Three consecutive strobes at one new phase relock the timer and flush the pipeline, with flags.
      - ``top:strobe_errors``
+   * - T1
+     - Software writes ``SWAP_CMD`` after reset but before the first strobe. The swap stays pending until the first boundary, so a shadow write set up two cycles later stalls until the timer runs, and without a strobe the bus never completes.
+     - high
+     - None yet. The stall is correct while a swap can still be checked at a boundary, and applying a swap while the timer is stopped needs a specification change of its own. Listed as ``weakness:apb-bound-stopped-timer``.
+     - ``weakness:apb-bound-stopped-timer``
+   * - T2
+     - A reset in mid-traffic with an enabled interrupt bit set. The rule that ``o_irq`` shows the status of the cycle before gives 1 in the cycle after the first reset edge, while the Reset section says 0.
+     - medium
+     - The ``o_irq`` flop has its own synchronous reset, and the port table says it is low in the cycle after every reset edge.
+     - ``unit:health``, the testbench's reset rule in every top-level case with a reset
+   * - T3
+     - A relock boundary falls two cycles after a ``SWAP_CMD`` access. The three-cycle rule puts X at the boundary after it, while the phase table puts X at the relock boundary.
+     - medium
+     - The three-cycle rule decides, and a relock boundary counts as a boundary in it. The phase table holds when no relock intervenes.
+     - ``top:review_t3_swap_relock``
+   * - T4
+     - A BCR in the first cycle after reset, before the first strobe, has no crossing to belong to, so BX(1) is 1 or 0.
+     - medium
+     - A BCR taken while the timer is stopped is ignored, and one on the pin with the first strobe belongs to crossing 0.
+     - ``top:review_t4_bcr_stopped``
+   * - T5
+     - A relock while a threshold record is being written. Whether the flush counts it on ``TRUNC`` depends on a cycle that the specification did not give.
+     - medium
+     - The record of module m in input crossing c is queued at the edge that ends cycle P + 3m + 11. A flush before that edge discards it without a count.
+     - ``top:review_t5_trunc_edges``, ``top:relock_threshold``
+   * - T6
+     - A good frame completes in the relock boundary cycle. The flush could discard it or the slot rule could keep it.
+     - low
+     - The frame belongs to the new crossing and is kept, as at any boundary.
+     - ``top:review_t6_frame_at_relock``
+   * - T7
+     - A relock at the boundary X of an L decrease. The latency rule counts discarded records on ``FIXED_DISCARD`` while the flush discards the rings without a count.
+     - low
+     - Records that a flush discards are never counted there.
+     - ``top:review_t7_discard_relock``
+   * - T8
+     - An APB write whose access phase is in the first cycle with ``i_rst_n`` low completes and is then lost, and an access set up during reset completes one cycle late.
+     - low
+     - PREADY may not follow the reset pin, so both are stated in the Reset section: the write is lost, and an access set up during reset completes in the second cycle after reset with no effect.
+     - ``unit:cfg``

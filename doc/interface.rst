@@ -45,11 +45,11 @@ Ports
    * - ``i_bx_strobe``
      - in
      - 1
-     - one-cycle pulse every nine cycles, marks phase 0
+     - one-cycle pulse every nine cycles, expected in phase 8, sampled by a flop
    * - ``i_bcr``
      - in
      - 1
-     - bunch-counter reset, one-cycle pulse
+     - bunch-counter reset, one-cycle pulse, sampled by a flop
    * - ``i_mod_valid``
      - in
      - ``N_MODULES``
@@ -73,48 +73,71 @@ Ports
    * - ``o_prdata``, ``o_pready``, ``o_pslverr``
      - out
      - 32, 1, 1
-     - APB3 response
+     - APB3 response, may follow ``i_psel`` and ``i_penable`` within the access cycle
    * - ``o_lane_data``
      - out
      - ``N_LANES`` x 32
-     - lane n in bits ``[32n+31:32n]``
+     - lane n in bits ``[32n+31:32n]``, from a flop
    * - ``o_lane_strobe``
      - out
      - 1
-     - high in the first cycle of every crossing's lane words
+     - high in the first cycle of every crossing's lane words, from a flop
    * - ``o_irq``
      - out
      - 1
-     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``
+     - level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)`` of the cycle before, low in the cycle after every reset edge
 
 Reset
 -----
 
 There is one clock domain and one reset.
-While ``i_rst_n`` is low, ``o_pready`` is low, link words are ignored, ``o_lane_data`` and ``o_lane_strobe`` are zero and ``o_irq`` is low.
+The first rising edge with ``i_rst_n`` low is called the first reset edge.
+From the cycle after it, which is the second cycle with ``i_rst_n`` low, ``o_lane_data`` reads zero and ``o_lane_strobe``, ``o_irq`` and ``o_pready`` are low, and they stay so while ``i_rst_n`` is low.
+Link words, strobes and BCRs are ignored in every cycle with ``i_rst_n`` low.
 Every register, setting and counter returns to its reset value, both weight banks return to all-zero codewords, and all buffered frames and records are discarded.
-The first cycle with ``i_rst_n`` high is an ordinary cycle: an APB setup phase or a link word in that cycle is taken.
-After reset the timer is stopped until the first ``i_bx_strobe``.
+
+In the first cycle with ``i_rst_n`` low, before the first reset edge, every output still shows its value from before.
+An APB access phase in that cycle can therefore complete with PREADY high.
+Its write is lost to the reset, and its read data is from before the reset.
+An access whose setup phase falls in a cycle with ``i_rst_n`` low is not decoded.
+If the requester holds it into the first cycle with ``i_rst_n`` high, it completes in the second with read data zero, no PSLVERR and no effect.
+
+After reset, ``o_pready`` is low in the first cycle with ``i_rst_n`` high and follows the access from the second.
+Apart from PREADY, the first cycle with ``i_rst_n`` high is an ordinary cycle, so an APB setup phase, a link word or a strobe on the pin in that cycle is taken.
+The timer is stopped until the first strobe.
 
 Crossing timer
 --------------
 
-The cycle in which the first ``i_bx_strobe`` after reset is high is phase 0 of crossing 0.
+``i_bx_strobe`` and ``i_bcr`` are sampled into one register at every rising edge, and the timer acts only on the sampled values.
+The rules below are written for the pins, so each takes effect one cycle after the pin.
+
+When the first strobe after reset is high on the pin in cycle s, cycle s + 1 is phase 0 of crossing 0.
 From there the phase counts 0 to 8 and wraps, the crossing counter (16 bits, wrapping) increments at every phase 0, and the bunch counter (BX, 12 bits) increments at every phase 0 and wraps from 3563 to 0.
 Crossing 0 has BX 0.
 We call the first cycle of crossing c (its phase 0) the boundary of crossing c.
 
-A strobe is expected in the phase-0 cycle.
-A strobe in any other phase is a strobe error: it is counted, sets ``IRQ_STATUS.STROBE`` and does not move the phase.
+A strobe is expected on the pin in the last cycle of a crossing (phase 8), so that the sampled strobe falls on phase 0.
+A strobe on the pin in any other phase is a strobe error.
+It is counted and sets ``IRQ_STATUS.STROBE``, and it does not move the phase.
 A missing strobe is not an error and the timer keeps running.
-When three consecutive strobes (with no phase-0 strobe among them) all arrive in the same wrong phase p, the timer relocks: the cycle of the third strobe becomes phase 0 of the next crossing (crossing counter and BX step by one as at any boundary), and the block flushes.
+When three consecutive strobes, none of them in phase 8, all arrive on the pin in the same wrong phase p, the timer relocks.
+If the third of them is on the pin in cycle s, cycle s + 1 becomes phase 0 of the next crossing and the block flushes.
+The crossing counter and BX step by one as at any boundary.
+We call a boundary made by a relock a relock boundary.
 A flush discards every frame in the delay lines, every record in the pipeline and in the fixed rings, and every queued threshold record.
+A frame whose sixth word arrives in the relock boundary cycle belongs to the new crossing and is kept, as at any boundary.
 Each discarded threshold record counts as a truncation of its module and sets its truncated flag in the next crossing header.
 Until new records arrive, crossings carry the empty header described under Lanes.
 
-``i_bcr`` asserted in any cycle of crossing t makes the BX of crossing t + 1 + ``BCR_DELAY`` equal 0, and counting continues from there.
+A BCR on the pin in cycle b is taken in cycle b + 1 and belongs to the crossing t that cycle b + 1 is in, which after a relock is the new crossing.
+It makes the BX of crossing t + 1 + ``BCR_DELAY`` equal 0, and counting continues from there.
 Several BCRs may be in flight.
+A BCR taken while the timer is stopped is ignored, and one on the pin in the same cycle as the first strobe belongs to crossing 0.
 Ages, deadlines and due crossings use the crossing counter and never BX, so a BCR changes no latency.
+
+Link words are not delayed.
+A frame belongs to the crossing in which its sixth word arrives, with the boundaries placed one cycle after the strobe pin as above.
 
 Link frames
 -----------
@@ -237,8 +260,12 @@ An entry is 13 bits, {address[5:0], code[6:0]}, where the code re-encodes the ce
 Lanes
 -----
 
-Lane words for crossing c are registered at the boundary of c, with ``o_lane_strobe`` high in that cycle, and held for the nine cycles of c.
+The lane words of crossing c are loaded at the edge that ends the last cycle of crossing c - 1.
+They appear at the boundary of c, with ``o_lane_strobe`` high in that cycle, and are held for the nine cycles of c.
 The first strobe after the timer starts is at the boundary of crossing 1.
+A relock boundary R has no lane strobe.
+In cycle R the lanes still hold the words of the interrupted crossing, and from R + 1 until the next boundary they read zero.
+The boundaries after R are as usual.
 The fixed records in crossing c come from the input crossing whose due crossing is c, called the bound input crossing of c.
 There is none for crossings 1 to L, in the gap after L increases, and after a flush.
 
@@ -353,6 +380,8 @@ The truncated flag of module m in crossing c is set when any of these happened t
 
 Each dropped record counts one on the module's truncation counter.
 A flush drops every queued record of every module, with the same counting and flag.
+The threshold record of module m in input crossing c is queued at the edge that ends cycle P + 3m + 11, where P is the boundary of c.
+A flush at a relock boundary F counts it as a truncation when P + 3m + 11 < F, and otherwise discards it in the datapath without a count.
 
 Configuration and swaps
 -----------------------
@@ -360,7 +389,7 @@ Configuration and swaps
 Every setting has a shadow copy (written over APB), an input-active copy and an output-active copy (scheduler fields only).
 Software writes the shadow settings and the shadow weight bank, then writes ``SWAP_CMD``.
 
-- The swap is pending from the access cycle of the ``SWAP_CMD`` write (the cycle with ``i_penable`` and ``o_pready`` high) until the first boundary X at least 3 cycles later. A write whose setup phase is in phase 0 to 5 of crossing k therefore takes effect at X = k + 1, and one whose setup phase is in phase 6 to 8 at X = k + 2.
+- The swap is pending from the access cycle of the ``SWAP_CMD`` write (the cycle with ``i_penable`` and ``o_pready`` high) until the first boundary X at least 3 cycles later. A write whose setup phase is in phase 0 to 5 of crossing k therefore takes effect at X = k + 1, and one whose setup phase is in phase 6 to 8 at X = k + 2. A relock boundary counts as a boundary here, so a relock within two cycles of the access cycle moves X to the boundary after it.
 - At X the shadow settings are checked (Checks). On success the input-active settings and, for a bank swap, the active bank switch at X. The output-active settings switch at the allocation of crossing X + L_new and are used for crossings from X + L_new on.
 - The swap is busy from X until crossing X + L_new starts. A refused swap is never busy.
 - A ``SWAP_CMD`` write while a swap is pending or busy returns PSLVERR and is ignored. A ``SWAP_CMD`` write of 0 does nothing.
@@ -397,6 +426,7 @@ Latency changes
 ~~~~~~~~~~~~~~~
 
 When L decreases at X, fixed records of input crossings before X that are due at or after X + L_new are discarded, one count per module record on ``FIXED_DISCARD``.
+Fixed records that a flush discards are never counted there, so a relock at or after X ends the counting of the records still in the rings.
 When L increases, crossings X + L_old to X + L_new - 1 have no bound input crossing.
 
 Weight banks
@@ -426,13 +456,68 @@ Reads return the corrected data.
 
 Unused bits are stored but ignored.
 
-The scrubber visits one word every 4 cycles, bank 0 words 0 to 162 then bank 1 words 0 to 162, and starts again.
-A full pass takes 1,304 cycles (145 crossings).
-It writes back a word only when it had a single-bit error, and never over an APB write to the same word made after its read.
-Each writeback counts on ``SCRUB_FIX`` and each full pass on ``SCRUB_PASS``.
 A double-bit error found by the scrubber or by the datapath sets ``IRQ_STATUS.WERR`` and, if ``WERR_INFO`` is empty, records its bank and word there.
 
-Encoder records count on ``WERR_CORR`` when a word read for them had a single-bit error and none had a double-bit error, and on ``WERR_UNCORR`` when one had a double-bit error.
+Reads and errors
+~~~~~~~~~~~~~~~~
+
+A word is read in cycle n when it is sampled at the rising edge that ends cycle n.
+A bit that a testbench flips during cycle n is seen by a read in cycle n.
+A write at the end of cycle n (reset, APB or scrub writeback) replaces the whole codeword, and a flip made during cycle n is lost with it.
+A read finds a single-bit error when one of the 39 bits differs from the codeword last written, and a double-bit error when two differ.
+Testbenches must not flip a third bit in a word, because the code cannot classify it.
+
+Scrubber
+~~~~~~~~
+
+The scrubber visits one word every 4 cycles, bank 0 words 0 to 162 then bank 1 words 0 to 162, and starts again.
+A full pass takes 1,304 cycles (145 crossings).
+It runs whether or not the timer runs, and every reset restarts it at bank 0 word 0.
+With T the first cycle with ``i_rst_n`` high after a reset, visit k (k = 0, 1, 2, ...) handles word k mod 163 of bank (k div 163) mod 2.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - step of visit k
+   * - T + 4k
+     - the word is read
+   * - T + 4k + 2
+     - a word read with a single-bit error is written back corrected and counts on ``SCRUB_FIX``
+   * - T + 4k + 2
+     - a word read with a double-bit error sets ``IRQ_STATUS.WERR`` and is left as it is
+   * - T + 4k + 3
+     - ``SCRUB_PASS`` counts when k mod 326 = 325
+
+The writeback is dropped, and the APB data kept, when an APB write to the same word completes in cycle T + 4k, T + 4k + 1 or T + 4k + 2.
+Flips made in cycles T + 4k + 1 and T + 4k + 2 are lost with the writeback.
+
+Encoder reads
+~~~~~~~~~~~~~
+
+In every crossing the encoder stages read the bank of that crossing for every module m below ``N_MODULES``, whatever its mode and whether it is masked or not.
+With P the boundary of crossing c, module m is read in three beats j = 0, 1, 2:
+
+.. list-table::
+   :header-rows: 1
+
+   * - words
+     - read in cycle
+   * - 144 to 153 and 162
+     - P + 3m + j + 2
+   * - 48j to 48j + 47 (slice j)
+     - P + 3m + j + 8
+   * - 154 to 162
+     - P + 3m + j + 9
+
+The record of module m in crossing c has a double-bit error when any of these reads found one, and a single-bit error when any found a single-bit error and none found a double-bit error.
+Every read is taken on its own.
+A word that the scrubber writes back in cycle T + 4k + 2 is seen with its error by reads up to that cycle and corrected by later ones, even within one record.
+
+An encoder record (input-active mode of module m in crossing c) counts in cycle P + 3m + 16, once on ``WERR_CORR`` when it has a single-bit error and once on ``WERR_UNCORR`` when it has a double-bit error.
+Records of other modes never count.
+A register read returns the count when its setup phase is in cycle P + 3m + 17 or later.
+A flush at a relock boundary F discards, without counting them, the records of crossings that started before F whose count cycle is after F.
 
 Radiation tolerance
 -------------------
@@ -457,7 +542,8 @@ Reads of unused bits return 0.
 PSLVERR is returned for an unmapped address, a write to a read-only register, a module page m >= ``N_MODULES``, a bank-window word >= 163, and a ``SWAP_CMD`` write while a swap is pending or busy.
 An access with PSLVERR changes nothing.
 Every access completes within 36 cycles of its setup phase.
-Writes that do not stall complete with PREADY in their first access cycle, and so do all reads.
+A read returns the value that its register or bank-window word holds in the cycle of the setup phase, so a read set up in the cycle of the first strobe on the pin sees the timer stopped.
+Writes that do not stall complete with PREADY in their first access cycle, and so do all reads, except an access phase in the first cycle with ``i_rst_n`` high, which completes in the second.
 
 Global registers
 ~~~~~~~~~~~~~~~~
@@ -624,6 +710,7 @@ These rules settle cases that the sections above leave open.
 
 - The aligners run while the timer is stopped. Frames completing then count towards lock but are not stored.
 - Every strobe in a wrong phase is a strobe error, the three strobes of a relock included.
+- Every output port is driven by a flop or by the voter of a triplicated flop, so no input pin reaches an output within a cycle, ``i_rst_n`` included. The APB3 response is the one exception, as ``o_pready``, ``o_prdata`` and ``o_pslverr`` may follow ``i_psel`` and ``i_penable`` within the access cycle. ``make elab`` checks this on the flattened design.
 - A crossing with no valid frame ends a run of BX mismatches and leaves the misaligned status as it is. ``MISMATCH_COUNT`` 0 acts as 1. The BX check and its counting run in every mode, disabled included.
 - A realign command counts a lock loss even when the aligner is already searching.
 - A flush counts truncations only for records already queued, not for a record still in the datapath.
