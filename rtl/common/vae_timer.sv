@@ -18,7 +18,7 @@ module vae_timer
 
   localparam int unsigned BCR_SLOTS = 1 << COUNT_W;
   localparam int unsigned WRONG_W = $clog2(STROBE_RELOCK);
-  localparam int unsigned REGS = 7;
+  localparam int unsigned REGS = 8;
 
   // STATE
   logic                      run_r;
@@ -41,6 +41,8 @@ module vae_timer
   logic                      strobe_wrong;
   logic                      strobe_repeat;
   logic                      relock;
+  logic                      armed_r;  // a strobe in this cycle would relock
+  logic                      armed_nxt;
   logic                      last_phase;
   crossing_t                 crossing_inc;
   bx_t                       bx_inc;
@@ -52,7 +54,7 @@ module vae_timer
   assign start = !run_r && i_bx_strobe;
   assign strobe_wrong = run_r && i_bx_strobe && phase_r != '0;
   assign strobe_repeat = strobe_wrong && wrong_count_r != '0 && wrong_phase_r == phase_r;
-  assign relock = strobe_repeat && wrong_count_r == WRONG_W'(STROBE_RELOCK - 1);
+  assign relock = run_r && i_bx_strobe && armed_r;
 
   assign wrong_phase_nxt = strobe_wrong && !strobe_repeat ? phase_r : wrong_phase_r;
   assign wrong_count_nxt = !(run_r && i_bx_strobe) ? wrong_count_r
@@ -87,6 +89,11 @@ module vae_timer
   assign crossing_nxt = last_phase ? crossing_inc : o_crossing;
   assign bx_nxt = last_phase ? (bx_zero ? '0 : bx_inc) : o_bx;
   assign bcr_pending_nxt = last_phase ? bcr_merged >> 1 : bcr_merged;
+
+  // The relock condition is decided a cycle ahead from the next-state values, so that in the
+  // strobe cycle only one gate lies between the sampled strobe and the phase seen by every unit.
+  assign armed_nxt = run_nxt && phase_nxt != '0 && wrong_count_nxt == WRONG_W'(STROBE_RELOCK - 1)
+      && wrong_phase_nxt == phase_nxt;
 
   // REGISTERS
   vae_tmr_reg #(
@@ -166,6 +173,17 @@ module vae_timer
       .o_mismatch(mismatch[6])
   );
 
+  vae_tmr_reg #(
+      .WIDTH(1)
+  ) u_armed (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (armed_nxt),
+      .o_q       (armed_r),
+      .o_mismatch(mismatch[7])
+  );
+
   assign o_seu = |mismatch;
 
   // ASSERTIONS
@@ -181,6 +199,10 @@ module vae_timer
   a_start_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       start |-> o_phase == '0 && o_crossing == '0 && o_bx == '0);
+  a_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      armed_r == (run_r && phase_r != '0 && wrong_count_r == WRONG_W'(STROBE_RELOCK - 1)
+      && wrong_phase_r == phase_r));
   a_flush_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_flush |-> o_run && o_phase == '0 && o_strobe_err);
