@@ -50,6 +50,12 @@ def main():
     if not data:
         print(f"coverage: no coverage.dat below {build}")
         return 1
+    cases = sorted(path.parent.name for path in data)
+    uncovered = sorted(path.parent.name for path in build.glob("cases/*/sim.log")
+                       if path.parent.name not in cases)
+    print(f"coverage over {len(cases)} cases")
+    if uncovered:
+        print("  cases without coverage data, not in the figures: " + ", ".join(uncovered))
     info = build / "coverage.info"
     subprocess.run(["verilator_coverage", "--write-info", str(info)] + [str(d) for d in data],
                    check=True)

@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import signal
 import subprocess
 import sys
 import time
@@ -12,26 +13,55 @@ from known import summarize
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
+# Longest first, by the CPU time of each script under make ci. A script missing from the list
+# starts before these, because its time is not known yet.
+LONGEST_FIRST = {
+    "unit": ["cfg", "sched", "input", "encoder", "select", "secded", "health", "timer", "tmr"],
+    "formal": ["sched_words", "sched_region", "sched_guarantee", "sched_slots", "bank_swap",
+               "tmr_voter"],
+}
+
 
 def run_one(script, build, timeout):
     name = script.parent.name
     out_dir = build / name
     out_dir.mkdir(parents=True, exist_ok=True)
     env = dict(os.environ, BUILD=str(out_dir), BUILD_DIR=str(out_dir), TMPDIR="/tmp")
+    log = out_dir / "run.log"
     start = time.monotonic()
-    try:
-        proc = subprocess.run(["bash", str(script)], cwd=script.parent, env=env,
-                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                              timeout=timeout, check=False)
-    except subprocess.TimeoutExpired:
-        return name, False, f"time-out after {timeout} s"
-    (out_dir / "run.log").write_bytes(proc.stdout)
+
+    # wait4 gives the CPU time of the script and everything it waited for
+    with log.open("wb") as handle:
+        proc = subprocess.Popen(["bash", str(script)], cwd=script.parent, env=env,
+                                stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+        while True:
+            pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+            if pid:
+                proc.returncode = os.waitstatus_to_exitcode(status)
+                break
+            if time.monotonic() - start > timeout:
+                os.killpg(proc.pid, signal.SIGKILL)
+                proc.returncode = os.waitstatus_to_exitcode(os.wait4(proc.pid, 0)[1])
+                return name, False, f"time-out after {timeout} s (log {log})"
+            time.sleep(0.5)
+
     seconds = time.monotonic() - start
-    detail = f"({seconds:.0f} s, log {out_dir / 'run.log'})"
+    cpu = usage.ru_utime + usage.ru_stime
+    detail = f"({seconds:.0f} s, {cpu:.0f} s CPU, log {log})"
     if proc.returncode != 0:
-        tail = proc.stdout.decode(errors="replace").strip().splitlines()[-5:]
+        tail = log.read_text(errors="replace").strip().splitlines()[-5:]
         detail += "\n    " + "\n    ".join(tail)
     return name, proc.returncode == 0, detail
+
+
+def start_order(kind, scripts):
+    known = LONGEST_FIRST.get(kind, [])
+
+    def rank(script):
+        name = script.parent.name
+        return (known.index(name) + 1 if name in known else 0, name)
+
+    return sorted(scripts, key=rank)
 
 
 def main():
@@ -49,7 +79,8 @@ def main():
         return 1
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, script, build, args.timeout) for script in scripts]
+        jobs = [pool.submit(run_one, script, build, args.timeout)
+                for script in start_order(args.kind, scripts)]
         for job in concurrent.futures.as_completed(jobs):
             name, ok, detail = job.result()
             results[f"{args.kind}:{name}"] = (ok, detail)

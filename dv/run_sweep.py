@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import re
 import subprocess
 import sys
 
@@ -39,8 +40,28 @@ def main():
     status = summarize(results)
     cases = subprocess.run([sys.executable, str(ROOT / "dv" / "run_tests.py"), "--build",
                             str(build / "tb"), "--jobs", str(args.jobs), "--filter", "^sweep_"],
-                           cwd=ROOT)
-    return status or cases.returncode
+                           cwd=ROOT, capture_output=True, text=True)
+    print(cases.stdout + cases.stderr, end="")
+
+    # TABLE
+    verdicts = {}
+    for line in cases.stdout.splitlines():
+        match = re.match(r"^(PASS|FAIL|KNOWN-FAIL) top:sweep_(m\d+_l\d+)\b", line)
+        if match:
+            verdicts[match.group(2)] = match.group(1).lower()
+    print("\n| build | lint | elab | case | result |")
+    print("|---|---|---|---|---|")
+    missing = 0
+    for modules, lanes in PAIRS:
+        pair = f"m{modules}_l{lanes}"
+        row = ["pass" if results[f"{target}:{pair}"][0] else "fail" for target in ("lint", "elab")]
+        row.append(verdicts.get(pair, "no result"))
+        missing += pair not in verdicts
+        overall = "pass" if row == ["pass", "pass", "pass"] else "fail"
+        print(f"| N_MODULES={modules} N_LANES={lanes} | " + " | ".join(row) + f" | {overall} |")
+    if missing:
+        print(f"{missing} sweep builds have no case result")
+    return 1 if status or cases.returncode or missing else 0
 
 
 if __name__ == "__main__":

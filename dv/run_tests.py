@@ -31,16 +31,19 @@ BUILD_VARIANTS = [
 
 
 def generated_names():
-    """Ask the reference model for its case names."""
+    """Ask the reference model for its case names and their (N_MODULES, N_LANES) pairs."""
     proc = subprocess.run([sys.executable, str(GENERATOR), "--list"], cwd=ROOT,
                           capture_output=True, text=True, check=False)
     if proc.returncode != 0:
         raise RuntimeError(f"gen_case.py --list failed: {proc.stderr.strip()[-300:]}")
-    names = []
+    names = {}
     for line in proc.stdout.splitlines():
         fields = line.split()
         if fields and not fields[0].startswith("#"):
-            names.append(fields[0])
+            try:
+                names[fields[0]] = (int(fields[1]), int(fields[2]))
+            except (IndexError, ValueError):
+                names[fields[0]] = None
     if not names:
         raise RuntimeError("gen_case.py --list returned no cases")
     return names
@@ -71,10 +74,10 @@ def generate(name, out):
     return out
 
 
-def build(pair, build_root, coverage):
+def build(pair, build_root, coverage, suffix=""):
     """Verilate the testbench for one parameter pair; return (executable, note)."""
     modules, lanes = pair
-    out = build_root / f"m{modules}_l{lanes}"
+    out = build_root / f"m{modules}_l{lanes}{suffix}"
     out.mkdir(parents=True, exist_ok=True)
     log = out / "build.log"
     text = ""
@@ -102,6 +105,7 @@ def run_case(name, case_dir, executable, seed, timeout, coverage):
     command = [str(executable), f"+stim={case_dir / 'stim.txt'}",
                f"+expect={case_dir / 'expect.txt'}", f"+seed={seed}",
                f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+    (case_dir / "coverage.dat").unlink(missing_ok=True)
     if coverage:
         command.append(f"+verilator+coverage+file+{case_dir / 'coverage.dat'}")
     start = time.monotonic()
@@ -140,6 +144,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1, help="testbench seed")
     parser.add_argument("--timeout", type=int, default=900, help="seconds per case")
     parser.add_argument("--coverage", action="store_true", help="collect line coverage")
+    parser.add_argument("--plain", default="", help="regular expression on case names that run "
+                        "without coverage in their own build, started first")
     args = parser.parse_args()
 
     build_root = pathlib.Path(args.build).resolve()
@@ -152,6 +158,7 @@ def main():
 
     # CASE LIST
     cases = {}
+    pairs = {}
     if HAND_CASES.is_dir():
         for stim in sorted(HAND_CASES.glob("*/stim.txt")):
             cases[stim.parent.name] = stim.parent
@@ -162,72 +169,133 @@ def main():
         results["top:gen_case"] = (False, str(error))
     if names is None and "top:gen_case" not in results:
         results["top:gen_case"] = (False, f"{GENERATOR.relative_to(ROOT)} not found")
-    for name in names or []:
+    for name, pair in (names or {}).items():
         if name in cases:
             results[f"top:{name}"] = (False, "name used by a hand-written case too")
         else:
             cases[name] = None
+            if pair:
+                pairs[name] = pair
     selected = {name: path for name, path in cases.items() if pattern.search(name)}
     if not selected:
         print(f"no case matches '{args.filter}'")
         return 1
+    plain = re.compile(args.plain) if args.plain else None
 
-    # GENERATION
+    def coverage_of(name):
+        return args.coverage and not (plain and plain.search(name))
+
+    def build_key(name):
+        return (*pairs[name], coverage_of(name))
+
+    # SCHEDULE
+    # A build compiles with two jobs and takes two slots, but a lone build may start with one
+    # slot free. Otherwise the builds could wait behind runs for as long as runs are left.
+    slots = max(1, args.jobs)
+    ready = []
+    running = {}
     prepared = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {}
-        for name, path in selected.items():
-            if path is None:
-                futures[pool.submit(generate, name, build_root / "cases" / name)] = name
-            else:
-                prepared[name] = path
-        for future in concurrent.futures.as_completed(futures):
-            name = futures[future]
-            try:
-                prepared[name] = future.result()
-            except RuntimeError as error:
-                results[f"top:{name}"] = (False, str(error))
-
-    pairs = {}
-    for name, path in sorted(prepared.items()):
-        try:
-            pairs[name] = case_parameters(path / "stim.txt")
-        except (RuntimeError, ValueError) as error:
-            results[f"top:{name}"] = (False, str(error))
-
-    # BUILDS
     executables = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        futures = {pool.submit(build, pair, build_root, args.coverage): pair
-                   for pair in sorted(set(pairs.values()))}
-        for future in concurrent.futures.as_completed(futures):
-            pair = futures[future]
-            try:
-                executables[pair] = future.result()
-                if executables[pair][1]:
-                    print(f"note: m{pair[0]} l{pair[1]} {executables[pair][1]}")
-            except RuntimeError as error:
-                executables[pair] = error
+    waiting = set(selected)
 
-    # RUNS
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {}
-        for name, pair in pairs.items():
-            built = executables[pair]
-            if isinstance(built, RuntimeError):
-                results[f"top:{name}"] = (False, str(built))
+    def first(name):
+        return bool(plain and plain.search(name))
+
+    def add_build(key):
+        if key in executables or any(item[1] == "build" and item[2] == key
+                                     for item in ready + list(running.values())):
+            return
+        lead = any(first(name) and name in pairs and build_key(name) == key for name in waiting)
+        ready.append(((3 if lead else 2, 0), "build", key))
+
+    def add_run(name):
+        if name not in prepared or build_key(name) not in executables:
+            return
+        waiting.discard(name)
+        built = executables[build_key(name)]
+        if isinstance(built, RuntimeError):
+            results[f"top:{name}"] = (False, str(built))
+            return
+        size = (prepared[name] / "stim.txt").stat().st_size
+        ready.append(((3 if first(name) else 0, size), "run", name))
+
+    for name, path in selected.items():
+        if path is None:
+            ready.append(((3 if first(name) else 1, 0), "generate", name))
+        else:
+            prepared[name] = path
+            try:
+                pairs[name] = case_parameters(path / "stim.txt")
+            except (RuntimeError, ValueError) as error:
+                results[f"top:{name}"] = (False, str(error))
+                waiting.discard(name)
                 continue
-            case_dir = prepared[name]
-            if case_dir.is_relative_to(ROOT):
-                case_dir = build_root / "cases" / name
-                case_dir.mkdir(parents=True, exist_ok=True)
-                for file in ("stim.txt", "expect.txt"):
-                    (case_dir / file).write_text((prepared[name] / file).read_text())
-            futures[pool.submit(run_case, name, case_dir, built[0], args.seed, args.timeout,
-                                args.coverage)] = name
-        for future in concurrent.futures.as_completed(futures):
-            name = futures[future]
-            results[f"top:{name}"] = future.result()
+        if name in pairs:
+            add_build(build_key(name))
+
+    def start(pool, kind, item):
+        if kind == "generate":
+            return pool.submit(generate, item, build_root / "cases" / item)
+        if kind == "build":
+            modules, lanes, covered = item
+            suffix = "_plain" if args.coverage and not covered else ""
+            return pool.submit(build, (modules, lanes), build_root, covered, suffix)
+        case_dir = prepared[item]
+        if case_dir.is_relative_to(ROOT):
+            case_dir = build_root / "cases" / item
+            case_dir.mkdir(parents=True, exist_ok=True)
+            for file in ("stim.txt", "expect.txt"):
+                (case_dir / file).write_text((prepared[item] / file).read_text())
+        return pool.submit(run_case, item, case_dir, executables[build_key(item)][0], args.seed,
+                           args.timeout, coverage_of(item))
+
+    def fits(kind):
+        used = sum(2 if entry[1] == "build" else 1 for entry in running.values())
+        if kind != "build":
+            return used < slots
+        building = any(entry[1] == "build" for entry in running.values())
+        return used + 2 <= slots or (used < slots and not building)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=slots) as pool:
+        while ready or running:
+            ready.sort(key=lambda entry: entry[0], reverse=True)
+            for entry in list(ready):
+                if fits(entry[1]):
+                    ready.remove(entry)
+                    running[start(pool, entry[1], entry[2])] = entry
+            done, _ = concurrent.futures.wait(list(running),
+                                              return_when=concurrent.futures.FIRST_COMPLETED)
+            for future in done:
+                _, kind, item = running.pop(future)
+                if kind == "generate":
+                    try:
+                        prepared[item] = future.result()
+                        stim_pair = case_parameters(prepared[item] / "stim.txt")
+                    except (RuntimeError, ValueError) as error:
+                        results[f"top:{item}"] = (False, str(error))
+                        waiting.discard(item)
+                        continue
+                    if pairs.setdefault(item, stim_pair) != stim_pair:
+                        results[f"top:{item}"] = (False, f"P line {stim_pair} differs from "
+                                                  f"gen_case.py --list {pairs[item]}")
+                        waiting.discard(item)
+                        continue
+                    add_build(build_key(item))
+                    add_run(item)
+                elif kind == "build":
+                    try:
+                        executables[item] = future.result()
+                        if executables[item][1]:
+                            print(f"note: m{item[0]} l{item[1]} {executables[item][1]}")
+                    except RuntimeError as error:
+                        executables[item] = error
+                    for name in list(waiting):
+                        if name in pairs and build_key(name) == item:
+                            add_run(name)
+                else:
+                    results[f"top:{item}"] = future.result()
+    for name in waiting:
+        results.setdefault(f"top:{name}", (False, "never ran"))
 
     return summarize(results)
 
