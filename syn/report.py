@@ -1,25 +1,38 @@
 import pathlib
 import re
 import sys
-from collections import Counter
+from collections import Counter, defaultdict
 
 UNITS = ["u_timer", "u_input", "u_conv", "u_dense", "u_select", "u_sched", "u_cfg", "u_health"]
-COPIES = (0, 1, 2)
-CELL = re.compile(r"^\s*([A-Za-z]\w*_ASAP7_75t_[A-Z])\s+(\\\S+|[A-Za-z_]\w*)\s*\(")
-FLOP_TYPE = re.compile(r"^(DFF|SDF|ASYNC_DFF|DHLx|DLLx)")
-PIN = re.compile(r"^\s*\.(\w+)\((.*)\),?$")
-OUTPUT_PINS = {"Y", "Q", "QN", "CON", "SN", "H", "L"}
-# The flattened netlist names a kept copy flop after its bit of the whole copy_r vector, e.g.
-# u_conv.g_stage[1].u_tag.copy_r[130]$_SDFF_PN0_. Copy 0 sits in the top third of the vector.
-COPY_FLOP = re.compile(r"^(.*)\.copy_r\[(\d+)\]\$")
-RTLIL_MODULE = re.compile(r"^module (\S+)")
-RTLIL_CELL = re.compile(r"^  cell (\\\S+) \\(\S+)")
-RTLIL_COPY = re.compile(r"^  wire width (\d+) \\copy_r$")
-SECTIONS = ("setup", "hold", "paths", "endpoints", "summary", "end")
-PATH_LINE = re.compile(r"^(setup|internal|hold)\s+(WC|BC)\s+(-?[\d.]+)\s+(\S+)\s+(\S+)$")
-ENDPOINT_LINE = re.compile(r"^endpoint\s+(-?[\d.]+)\s+(\S+)$")
-SUMMARY_LINE = re.compile(r"^(wns|tns)\s+(setup|hold)\s+(WC|BC)\s+(-?[\d.]+)$")
+OWNERS = UNITS + ["top"]
 PERIOD = 2778.0
+
+# NETLIST AND ELABORATION PATTERNS
+MODULE = re.compile(r"^module (\\\S+|\w+)\s*\(")
+CELL = re.compile(r"^  (\\\S+|\w+)\s+(\\\S+|\w+)\s*\($")
+FLOP_TYPE = re.compile(r"^(DFF|SDF|ASYNC_DFF|DHLx|DLLx)")
+COPY_FLOP = re.compile(r"^(?:(.*)\.)?copy_r\[(\d+)\]\$")
+STAT_MODULE = re.compile(r"^=== (\S+) ===$")
+STAT_CELLS = re.compile(r"^\s+(\d+)\s+\S+\s+cells$")
+STAT_AREA = re.compile(r"^\s+Chip area for module '\\?(\S+)': ([\d.]+)$")
+RTLIL_MODULE = re.compile(r"^module \\(\w+)\$vae_top\.(\S+)$")
+RTLIL_COPY = re.compile(r"^  wire width (\d+) \\copy_r$")
+
+# STA prints its banner and the liberty warnings before the first section.
+PREAMBLE = re.compile(r"^(OpenSTA \d|License GPL|This is free software|under certain conditions"
+                      r"|This program comes with|Warning \d+: \S+\.lib(\.gz)? line \d+, "
+                      r"|Warning 1111: cell \S+ .* not found in cell |$)")
+
+# STA LOG PATTERNS
+SECTIONS = ("paths", "inputs", "units", "summary", "end")
+TAIL = r"(WC|BC) (-?[\d.]+) (-?[\d.]+) (\S+) (\S+)$"
+LINES = {
+    "paths": re.compile(r"^(setup|internal|hold) " + TAIL),
+    "inputs": re.compile(r"^(input \w+|link) " + TAIL),
+    "units": re.compile(r"^unit (\w+) (setup|hold) " + TAIL),
+    "summary": re.compile(r"^summary (setup|hold) (WC|BC) (-?[\d.]+) (-?[\d.]+) (\d+)$"),
+    "end": re.compile(r"^$"),
+}
 
 
 def fail(message):
@@ -27,247 +40,220 @@ def fail(message):
     sys.exit(1)
 
 
-def unit_of(name):
-    name = name.lstrip("\\")
-    return next((unit for unit in UNITS if name.startswith(unit + ".")), "top")
-
-
-def read_netlist(netlist):
-    """Cells, flops and kept copy bits per unit.
-
-    Flattening keeps the hierarchical name of every flop but not of the logic that ABC maps,
-    so a combinational cell is counted in the unit that most of its loads belong to, found by
-    walking forward to the flops and ports it feeds.
-    """
-    cell_type = {}
-    cell_pins = {}
-    current = None
-    for line in netlist.read_text().splitlines():
-        match = CELL.match(line)
-        if match:
-            kind, name = match.groups()
-            current = name.strip()
-            cell_type[current] = kind
-            cell_pins[current] = []
-            continue
-        if current is None:
-            continue
-        match = PIN.match(line)
-        if match:
-            cell_pins[current].append((match.group(1), match.group(2).strip()))
-        elif line.strip() == ");":
-            current = None
-
-    loads = {}
-    outputs = {}
-    for name, pins in cell_pins.items():
-        outputs[name] = [net for pin, net in pins if pin in OUTPUT_PINS]
-        for pin, net in pins:
-            if pin not in OUTPUT_PINS:
-                loads.setdefault(net, []).append(name)
-
-    unit = {}
-    for name, kind in cell_type.items():
-        if FLOP_TYPE.match(kind):
-            unit[name] = unit_of(name)
-
-    def resolve(start):
-        # Iterative depth-first walk, because logic cones are too deep for recursion.
-        stack = [start]
-        while stack:
-            name = stack[-1]
-            pending = [load for net in outputs[name] for load in loads.get(net, [])
-                       if load not in unit]
-            if pending:
-                stack.extend(pending)
-                continue
-            stack.pop()
-            if name in unit:
-                continue
-            votes = Counter(unit[load] for net in outputs[name] for load in loads.get(net, []))
-            unit[name] = votes.most_common(1)[0][0] if votes else "top"
-
-    cells = Counter()
-    flops = Counter()
-    copy_bits = {}
-    for name, kind in cell_type.items():
-        if name not in unit:
-            resolve(name)
-        cells[unit[name]] += 1
-        if FLOP_TYPE.match(kind):
-            flops[unit[name]] += 1
-            copy = COPY_FLOP.match(name.lstrip("\\"))
-            if copy:
-                copy_bits.setdefault(copy.group(1), set()).add(int(copy.group(2)))
-    return cells, flops, copy_bits
-
-
-def read_tmr_widths(rtlil):
-    """Width of copy_r for every vae_tmr_reg instance, found by walking the kept hierarchy."""
-    children = {}
-    copy_width = {}
+def read_netlist(path):
+    """Leaf cells of every module, and the unit instances of the top."""
+    cells = defaultdict(list)
     module = None
-    for line in rtlil.read_text().splitlines():
-        match = RTLIL_MODULE.match(line)
+    for line in path.read_text().splitlines():
+        match = MODULE.match(line)
+        if match:
+            module = match.group(1).lstrip("\\")
+            continue
+        match = CELL.match(line)
+        if match and module is not None:
+            kind, name = (field.lstrip("\\") for field in match.groups())
+            cells[module].append((kind, name))
+    if "vae_top" not in cells:
+        fail(f"no vae_top module in {path}")
+
+    instances = {}
+    for kind, name in cells["vae_top"]:
+        if kind in cells:
+            instances[name] = kind
+    if sorted(instances) != sorted(UNITS):
+        fail(f"vae_top instantiates {sorted(instances)}, expected the eight units")
+    for unit, module in instances.items():
+        if any(kind in cells for kind, _ in cells[module]):
+            fail(f"{unit} keeps a submodule, so its cells are not all leaf cells")
+    modules = dict(instances, top="vae_top")
+    leaves = {owner: [(kind, name) for kind, name in cells[modules[owner]] if kind not in cells]
+              for owner in OWNERS}
+    return modules, leaves
+
+
+def read_stat(path):
+    """Local cell count and area of every module from the Yosys stat report."""
+    count, area = {}, {}
+    module = None
+    for line in path.read_text().splitlines():
+        match = STAT_MODULE.match(line)
         if match:
             module = match.group(1)
-            children[module] = []
             continue
-        match = RTLIL_CELL.match(line)
-        if match and module is not None:
-            children[module].append(match.groups())
+        match = STAT_CELLS.match(line)
+        if match and module is not None and module not in count:
+            count[module] = int(match.group(1))
+            continue
+        match = STAT_AREA.match(line)
+        if match:
+            area[match.group(1)] = float(match.group(2))
+    return count, area
+
+
+def read_tmr_widths(path):
+    """Width of copy_r in every elaborated vae_tmr_reg, keyed by instance path."""
+    widths = {}
+    instance = None
+    for line in path.read_text().splitlines():
+        if line.startswith("module "):
+            match = RTLIL_MODULE.match(line)
+            instance = match.group(2) if match else None
             continue
         match = RTLIL_COPY.match(line)
-        if match and module is not None:
-            copy_width[module] = int(match.group(1))
-    if "\\vae_top" not in children:
-        fail(f"no vae_top module in {rtlil}")
-
-    widths = {}
-    stack = [("\\vae_top", "")]
-    while stack:
-        module, path = stack.pop()
-        if module in copy_width:
-            widths[path] = copy_width[module]
-            continue
-        for child_type, child_name in children.get(module, []):
-            if child_type in children:
-                stack.append((child_type, f"{path}.{child_name}" if path else child_name))
+        if match:
+            if instance is None:
+                fail(f"copy_r outside a uniquified module: {line.strip()}")
+            widths[instance] = int(match.group(1))
+    if not widths:
+        fail(f"no vae_tmr_reg in {path}")
     return widths
 
 
-def split_sections(text):
+def read_sta(path):
     sections = {}
     current = None
-    for line in text.splitlines():
+    for line in path.read_text().splitlines():
         if line.startswith("SECTION "):
             current = line.split()[1]
+            if current not in LINES:
+                fail(f"unknown section {current} in {path}")
             sections[current] = []
-        elif current is not None:
-            sections[current].append(line.rstrip())
+        elif current is None:
+            if not PREAMBLE.match(line):
+                fail(f"unexpected line before the first section: {line}")
+        else:
+            match = LINES[current].match(line)
+            if not match:
+                fail(f"unparsed line in section {current}: {line}")
+            sections[current].append(match.groups())
     missing = [name for name in SECTIONS if name not in sections]
     if missing:
         fail(f"sta log has no section {', '.join(missing)}")
     return sections
 
 
-def parse_lines(lines, pattern, section):
-    rows = []
-    for line in lines:
-        if not line.strip():
-            continue
-        match = pattern.match(line)
-        if not match:
-            fail(f"unparsed line in section {section}: {line}")
-        rows.append(match.groups())
-    return rows
-
-
 def main():
     if len(sys.argv) != 2:
         fail("usage: report.py BUILD/synth")
     build = pathlib.Path(sys.argv[1])
-    netlist = build / "results/asap7/vae_top/base/1_2_yosys.v"
-    rtlil = build / "results/asap7/vae_top/base/1_1_yosys_canonicalize.rtlil"
+    base = "asap7/vae_top/base"
+    netlist = build / "results" / base / "1_2_yosys.v"
+    rtlil = build / "results" / base / "1_1_yosys_canonicalize.rtlil"
+    stat = build / "reports" / base / "synth_stat.txt"
     sta_log = build / "sta.log"
-    for path in (netlist, rtlil, sta_log):
+    for path in (netlist, rtlil, stat, sta_log, build / "sta_paths.rpt"):
         if not path.exists():
             fail(f"missing {path}")
 
-    # NETLIST
-    cells, flops, copy_bits = read_netlist(netlist)
-    if sum(cells.values()) == 0:
-        fail("no standard cells found in the netlist")
-    for unit in UNITS:
-        if cells[unit] == 0:
-            fail(f"no cells found under {unit}")
+    # CELLS, AREA AND FLOPS
+    modules, leaves = read_netlist(netlist)
+    stat_count, stat_area = read_stat(stat)
+    cells, area, flops = {}, {}, {}
+    for owner in OWNERS:
+        module = modules[owner]
+        if module not in stat_count or module not in stat_area:
+            fail(f"synth_stat.txt has no entry for {module}")
+        cells[owner] = len(leaves[owner])
+        if cells[owner] != stat_count[module]:
+            fail(f"{owner} has {cells[owner]} cells in the netlist, {stat_count[module]} in stat")
+        area[owner] = stat_area[module]
+        flops[owner] = sum(1 for kind, _ in leaves[owner] if FLOP_TYPE.match(kind))
 
     # TRIPLICATED REGISTERS
-    # Every copy bit elaborated must still be a flop, otherwise a copy was merged or dropped.
+    # Copy 0 is the top third of copy_r and copy 2 the bottom third.
     widths = read_tmr_widths(rtlil)
-    if not widths:
-        fail("no vae_tmr_reg instance found in the elaborated design")
+    copy_bits = defaultdict(set)
+    for owner in OWNERS:
+        for kind, name in leaves[owner]:
+            match = COPY_FLOP.match(name)
+            if match and FLOP_TYPE.match(kind):
+                local = match.group(1)
+                instance = local if owner == "top" else f"{owner}.{local}" if local else owner
+                copy_bits[instance].add(int(match.group(2)))
     unknown = sorted(set(copy_bits) - set(widths))
     if unknown:
-        fail(f"copy_r flops outside any known vae_tmr_reg: {unknown[0]}")
-    elaborated = Counter()
-    copies = {unit: Counter() for unit in UNITS + ["top"]}
-    lost = []
-    for path, width in widths.items():
+        fail(f"copy_r flops outside any elaborated vae_tmr_reg: {unknown[0]}")
+
+    copy_flops = Counter()
+    broken = []
+    for instance, width in sorted(widths.items()):
         if width % 3:
-            fail(f"{path}.copy_r has {width} bits, not three copies")
+            fail(f"{instance}.copy_r has {width} bits, not three copies")
         word = width // 3
-        present = copy_bits.get(path, set())
-        unit = unit_of(path)
-        elaborated[unit] += word
-        for copy in COPIES:
-            bits = range((2 - copy) * word, (3 - copy) * word)
-            copies[unit][copy] += sum(1 for bit in bits if bit in present)
-        missing = width - len(present)
-        if missing:
-            lost.append(f"{path} ({missing} of {width} bits)")
+        present = copy_bits.get(instance, set())
+        copies = [len(present & set(range((2 - copy) * word, (3 - copy) * word)))
+                  for copy in range(3)]
+        owner = next((unit for unit in UNITS if instance.startswith(unit + ".")), "top")
+        copy_flops[owner] += sum(copies)
+        if copies != [word] * 3:
+            broken.append(f"{instance}: copies {copies}, {word} bits each expected")
 
     # TIMING
-    sections = split_sections(sta_log.read_text())
-    paths = parse_lines(sections["paths"], PATH_LINE, "paths")
-    endpoints = parse_lines(sections["endpoints"], ENDPOINT_LINE, "endpoints")
-    summary = {(kind, check, corner): float(value) for kind, check, corner, value
-               in parse_lines(sections["summary"], SUMMARY_LINE, "summary")}
-    for key in (("wns", "setup", "WC"), ("wns", "hold", "BC"),
-                ("tns", "setup", "WC"), ("tns", "hold", "BC")):
-        if key not in summary:
-            fail(f"sta summary has no {' '.join(key)}")
-    if not any(row[0] == "setup" for row in paths) or not any(row[0] == "hold" for row in paths):
-        fail("sta log lists no setup or no hold paths")
-
-    unit_slack = {}
-    for slack, endpoint in endpoints:
-        unit = unit_of(endpoint)
-        unit_slack[unit] = min(unit_slack.get(unit, float("inf")), float(slack))
+    sections = read_sta(sta_log)
+    summary = {(check, corner): (float(worst), float(total), int(count))
+               for check, corner, worst, total, count in sections["summary"]}
+    if set(summary) != {("setup", "WC"), ("hold", "BC")}:
+        fail("sta summary must hold exactly setup at WC and hold at BC")
+    unit_slack = {(owner, check): float(slack)
+                  for owner, check, _, slack, _, _, _ in sections["units"]}
+    for owner in OWNERS:
+        for check in ("setup", "hold"):
+            if (owner, check) not in unit_slack:
+                fail(f"sta log has no {check} slack for {owner}")
+    inputs = [row for row in sections["inputs"] if row[0] != "link"]
+    links = [row for row in sections["inputs"] if row[0] == "link"]
+    if not links or not inputs:
+        fail("sta log lists no input or no link paths")
 
     # SUMMARY
     text = ["# Synthesis summary", "",
-            f"Netlist {netlist.name}, timed at {PERIOD:.0f} ps before placement "
-            "(setup at WC, hold at BC, data pins only).", "",
-            "Flops are counted by name. Mapped logic has no hierarchical name after flattening, so "
-            "each combinational cell is counted in the unit that most of its loads belong to. This "
-            "puts the copy comparators of every triplicated register under u_health, whose upset "
-            "counters they feed.", "",
-            "| unit | cells | flops | TMR bits per copy | copy 0 flops | copy 1 flops | copy 2 flops "
-            "| worst setup slack (ps) |",
-            "|---|---|---|---|---|---|---|---|"]
-    total_copies = Counter()
-    for unit in UNITS + ["top"]:
-        unit_copies = copies[unit]
-        total_copies.update(unit_copies)
-        slack = unit_slack.get(unit)
-        slack_text = f"{slack:.1f}" if slack is not None else "over 1000"
-        text.append(f"| {unit} | {cells[unit]} | {flops[unit]} | {elaborated[unit]} | "
-                    + " | ".join(str(unit_copies[c]) for c in COPIES) + f" | {slack_text} |")
-    text.append(f"| total | {sum(cells.values())} | {sum(flops.values())} | "
-                f"{sum(elaborated.values())} | "
-                + " | ".join(str(total_copies[c]) for c in COPIES) + " | |")
-    text += ["", f"{len(widths)} triplicated registers of {sum(widths.values()) // 3} bits per copy "
-             f"were elaborated, and {len(lost)} of them lost copy flops in synthesis."]
-    text += [f"- lost: `{entry}`" for entry in lost[:20]]
-    text += ["",
-             "| check | corner | WNS (ps) | TNS (ps) |",
-             "|---|---|---|---|",
-             f"| setup | WC | {summary[('wns', 'setup', 'WC')]:.1f} | "
-             f"{summary[('tns', 'setup', 'WC')]:.1f} |",
-             f"| hold | BC | {summary[('wns', 'hold', 'BC')]:.1f} | "
-             f"{summary[('tns', 'hold', 'BC')]:.1f} |",
-             "",
-             "Worst paths by endpoint. The internal rows are setup paths that start at a flop.", "",
-             "| check | corner | slack (ps) | startpoint | endpoint |", "|---|---|---|---|---|"]
-    for check, corner, slack, start, end in paths:
-        text.append(f"| {check} | {corner} | {slack} | `{start}` | `{end}` |")
+            f"Netlist {netlist.name} with the units kept as hierarchy, timed at {PERIOD:.0f} ps "
+            "before placement (setup at WC, hold at BC, flop data pins and output ports).", "",
+            "| unit | cells | area (um2) | flops | triplicated flops "
+            "| setup slack WC (ps) | hold slack BC (ps) |",
+            "|---|---|---|---|---|---|---|"]
+    for owner in OWNERS:
+        text.append(f"| {owner} | {cells[owner]} | {area[owner]:.1f} | {flops[owner]} | "
+                    f"{copy_flops[owner]} | {unit_slack[owner, 'setup']:.1f} | "
+                    f"{unit_slack[owner, 'hold']:.1f} |")
+    text.append(f"| total | {sum(cells.values())} | {sum(area.values()):.1f} | "
+                f"{sum(flops.values())} | {sum(copy_flops.values())} | | |")
+    text += ["", f"{len(widths)} triplicated registers were elaborated and {len(broken)} of them "
+             "lost copy flops in synthesis."]
+    text += [f"- `{entry}`" for entry in broken[:20]]
+
+    text += ["", "| check | corner | worst slack (ps) | total negative slack (ps) "
+             "| failing endpoints |", "|---|---|---|---|---|"]
+    for (check, corner), (worst, total, count) in summary.items():
+        text.append(f"| {check} | {corner} | {worst:.1f} | {total:.1f} | {count} |")
+
+    text += ["", "Worst input paths at WC, per port. The arrival includes the 30 % input delay.",
+             "", "| port | slack (ps) | arrival (ps) | startpoint | endpoint |",
+             "|---|---|---|---|---|"]
+    for tag, _, slack, arrival, start, end in inputs:
+        text.append(f"| {tag.split()[1]} | {slack} | {arrival} | `{start}` | `{end}` |")
+
+    text += ["", "Worst paths by endpoint. Internal rows are setup paths that start at a flop, "
+             "link rows start at i_mod_data.", "",
+             "| check | corner | slack (ps) | arrival (ps) | startpoint | endpoint |",
+             "|---|---|---|---|---|---|"]
+    for check, corner, slack, arrival, start, end in sections["paths"] + links:
+        text.append(f"| {check} | {corner} | {slack} | {arrival} | `{start}` | `{end}` |")
+
     summary_text = "\n".join(text) + "\n"
     (build / "summary.md").write_text(summary_text)
     print(summary_text)
 
-    if lost:
-        fail("the three copies of the triplicated registers did not all survive")
+    # VERDICT
+    problems = []
+    if broken:
+        problems.append("triplicated registers lost copies")
+    if summary["setup", "WC"][0] < 0:
+        problems.append("setup fails at WC")
+    if summary["hold", "BC"][0] < 0:
+        problems.append("hold fails at BC")
+    if problems:
+        fail(", ".join(problems))
 
 
 if __name__ == "__main__":
