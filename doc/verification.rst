@@ -12,13 +12,17 @@ Stimulus and expectation files
 Both files are plain text with one command per line.
 Fields are separated by single spaces, numbers are decimal unless written as hexadecimal without a prefix where marked (hex).
 Lines starting with ``#`` are comments.
-Times are given as testbench crossing k and phase p, where testbench crossing 0 starts with the first ``i_bx_strobe`` the testbench drives, and the testbench drives the strobe at every phase 0 unless told otherwise.
+Times are given as testbench crossing k and phase p.
+The design samples ``i_bx_strobe`` and ``i_bcr`` into a register, so the testbench drives the strobe of crossing k in phase 8 of crossing k - 1, and the design starts crossing k in the cycle after.
+Testbench crossing 0 starts in the cycle after the first strobe the testbench drives.
+Link words and APB phases are not delayed, so their times are phases of the design's own crossings for as long as the design stays on the grid.
 The testbench counts its own crossings from its own strobe pattern, so its numbering does not restart after a DUT reset.
 Commands for the same cycle are applied in file order.
 The testbench holds ``i_rst_n`` low from the start of simulation and releases it so that the first cycle with ``i_rst_n`` high is nine cycles before testbench crossing 0 phase 0.
 Nothing else is driven before crossing 0, and the scrubber schedule of the model counts from that first cycle.
-Those nine cycles are crossing -1, so a command may give k = -1 (a frame sent ahead of crossing 0, for example).
-The testbench keeps its crossings at exactly nine cycles, so after the design relocks its phase 0 falls elsewhere in the testbench crossing and the expectation marks those crossings with ``D``.
+Those nine cycles are crossing -1, so a command may give k = -1 (a frame sent ahead of crossing 0, or the strobe of crossing 0 itself).
+The testbench keeps its crossings at exactly nine cycles.
+After the design relocks, its boundaries fall in another phase of the testbench crossings, and the expectation moves the lane checks to that phase with ``G`` lines.
 
 Stimulus commands (``stim.txt``):
 
@@ -38,11 +42,11 @@ Stimulus commands (``stim.txt``):
    * - ``R k p addr``
      - APB read, setup phase at crossing k phase p
    * - ``B k p``
-     - ``i_bcr`` high for one cycle
+     - ``i_bcr`` high for one cycle, taken by the design in the cycle after
    * - ``S k p``
-     - extra strobe at crossing k phase p
+     - extra strobe at crossing k phase p (a strobe in phase 8 is the regular one of crossing k + 1)
    * - ``N k``
-     - no strobe at phase 0 of crossing k
+     - no strobe for crossing k, that is no strobe in phase 8 of crossing k - 1
    * - ``X k p n``
      - ``i_rst_n`` low for n cycles starting at crossing k phase p
    * - ``U k p``
@@ -64,15 +68,19 @@ Expectation commands (``expect.txt``):
    * - command
      - meaning
    * - ``L k w0 .. w(N_LANES-1)``
-     - the lane words (hex) with ``o_lane_strobe`` at phase 0 of testbench crossing k
+     - the lane words (hex) with ``o_lane_strobe`` at the lane phase of testbench crossing k, held until the next boundary
    * - ``Z k``
-     - no lane strobe at crossing k, and all lanes zero
+     - no lane strobe and all lanes zero from the lane phase of crossing k to the next boundary
+   * - ``G k p``
+     - from crossing k on, the lane phase is p (0 until the first ``G`` line)
+   * - ``R k p``
+     - the design relocks at crossing k phase p: no lane strobe, the lanes keep the words of the cycle before, and they read zero from the next cycle to the next boundary
    * - ``A i data mask err``
      - the i-th APB operation (counting from 0, writes included) returns ``o_prdata & mask == data`` for a read (hex) and ``o_pslverr == err``
    * - ``I k level``
      - ``o_irq`` equals level at phase 0 of crossing k
    * - ``D k``
-     - lanes and lane strobe of crossing k are not compared, and a missing strobe is not an error (only after a relock, with the reason in a comment)
+     - lanes and lane strobe are not compared from the lane phase of crossing k to the next boundary (hand-written cases only, with the reason in a comment)
    * - ``K k n``
      - crossing k carries n fixed records of unmasked modules that leave exactly L crossings after their input crossing; the testbench counts them as checked when the ``L`` line of crossing k matches and as off otherwise
    * - ``O k [m]``
@@ -85,7 +93,9 @@ Expectation commands (``expect.txt``):
      - the values returned by APB operations i0, i1, ... add up to n (used for the SEU counters, whose group the testbench chooses at random)
 
 An ``A`` line with mask 0 checks only ``o_pslverr``.
-The model uses mask 0 or a partial mask for values that the specification leaves to the pipeline timing, such as ``WERR_CORR`` while single-bit errors sit in the active bank.
+The model uses mask 0 or a partial mask for values that the specification leaves to the pipeline timing, such as the masked bits of ``STATUS`` read within a few cycles of a boundary.
+Every crossing has exactly one ``L``, ``Z`` or ``D`` line, except a crossing whose only boundary is a relock, which has its ``R`` line alone.
+A boundary of either kind ends the mode of the one before, so a crossing shortened by a relock is held only up to the relock.
 
 The testbench fails a case at the first mismatch it reports after 20 mismatches, at a missing lane strobe, at an APB access that does not finish within 64 cycles, or when its cycle watchdog expires.
 
@@ -93,14 +103,14 @@ Testbench
 ---------
 
 The testbench (``dv/tb``) is built by Verilator with ``N_MODULES`` and ``N_LANES`` from the ``P`` line.
-It drives its inputs one time unit after the rising edge and samples the outputs at the falling edge, so a combinational ``o_pready`` is seen in the cycle it is asserted.
+It drives its inputs one time unit after the rising edge and samples the outputs at the falling edge, so ``o_pready`` is seen in the cycle it is asserted.
 Idle link and APB cycles carry random data.
 Frames of one link may interleave through their gaps, but two words of one link in the same cycle make the case fail.
 
 Beyond the ``L``, ``Z``, ``A``, ``I`` and ``C`` lines, every case checks these rules of the specification:
 
-- In every cycle with ``i_rst_n`` low, the first one included, ``o_pready``, ``o_lane_strobe`` and ``o_irq`` are low and the lanes are zero.
-- The lane words of an ``L`` crossing are held for its nine cycles with ``o_lane_strobe`` low after phase 0, unless a reset falls into the crossing or the next crossing is a ``D`` crossing. The lanes of a ``Z`` crossing are zero in all nine cycles.
+- In every cycle that follows a cycle with ``i_rst_n`` low, up to and including the first cycle with ``i_rst_n`` high, ``o_pready``, ``o_lane_strobe`` and ``o_irq`` are low and the lanes are zero. The first cycle of a reset is not checked, because every output still shows the state from before it.
+- The lane words of an ``L`` crossing are held with ``o_lane_strobe`` low until the next boundary, a relock or a reset edge. After a reset edge the lanes must stay zero until the next boundary.
 - An APB access that meets no reset completes within 36 cycles of its setup phase.
 
 A reference receiver splits the pool of every ``L`` crossing by the per-module word counts of the design's own crossing header and rebuilds the threshold records of each module from bits 31 and 30 of the words.
@@ -165,11 +175,67 @@ A drop at the allocation of crossing c may be counted in any cycle of crossing c
 The discards of an L decrease at X may be counted up to crossing X + L_old.
 The model adds two cycles to each of these windows for the counter register, and cases read these counters only after their traffic has drained.
 
+Timing cases
+------------
+
+The model takes ``i_bx_strobe`` and ``i_bcr`` one cycle after the pin and never from a cycle with ``i_rst_n`` low.
+In the first cycle of a reset it runs one ordinary cycle, so an APB access phase there completes with the data from before, and then it clears its state.
+APB setup phases are taken in every cycle, reset cycles included, while an access phase completes only in a cycle that follows a cycle with ``i_rst_n`` high.
+A read takes its data from the state of its setup cycle, so the read that ``first_strobe`` sets up in the cycle of the first strobe on the pin expects ``STATUS`` bit 12 (timer running) low.
+``o_irq`` is compared with the interrupt state of the cycle before.
+Encoder reads, scrubber steps and the ``WERR_CORR`` and ``WERR_UNCORR`` counts are kept as events at their own cycles, so a flip is seen only by the reads that follow it and every case compares ``WERR_CORR`` in full.
+
+These cases check the timing rules directly:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+   * - ``first_strobe``
+     - accesses in the first strobe cycle and in crossing 0 phase 0, a reset that ends on a strobe, a strobe and a BCR in the last reset cycle, and a strobe in the first cycle after a reset off the grid, which the regular strobes then relock
+   * - ``relock``
+     - encoder, top-N and threshold traffic while the strobe moves to phase 3 for good
+   * - ``bcr_strobe``
+     - a BCR one cycle before, in and one cycle after the strobe on the pins
+   * - ``apb_after_reset``
+     - setup phases in the first cycle after the initial reset, a mid-traffic reset, a one-cycle reset and two resets one cycle apart, and access phases in the first cycle of a reset
+   * - ``relock_threshold``
+     - two threshold modules over demand and one encoder module, with the strobe in phase 3 for three strobes and later in phase 5 for fifteen, so four flushes meet queued records
+
+The relock cases also check that every frame they send carries the BX the model expects, so the crossings after a relock are compared with real data and not with masked modules.
+
+The ``review_t`` cases check the rules that the review of the timer change settled, one case per rule:
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - stimulus
+   * - ``review_t3_swap_relock``
+     - three permanent strobe moves, with the ``SWAP_CMD`` access cycle one, two and three cycles before the relock boundary, each swap changing modes and bank words
+   * - ``review_t4_bcr_stopped``
+     - a BCR with the first strobe after the initial reset, BCRs while the timer is stopped after a later reset, and a BCR with the first strobe after a third reset
+   * - ``review_t5_trunc_edges``
+     - threshold records on all three modules meeting relocks whose third strobe is in phase 1, 2, 4, 5 and 7 and in phase 0 of the next crossing, with ``TRUNC`` read after each
+   * - ``review_t6_frame_at_relock``
+     - a frame whose sixth word arrives in the relock boundary cycle on module 0 and one cycle earlier on module 1, with ``DELAY`` 0
+   * - ``review_t7_discard_relock``
+     - L going from 10 to 6 with the relock boundary at X, at X + 1 and without a relock, with ``FIXED_DISCARD`` read after each
+
+Each case also checks its own expectation before it is written, for example that the swaps land on the boundaries the rule gives and that every relock adds the truncations the queue edge gives.
+
 Open cases of the specification
 -------------------------------
 
 The cases that the specification first left open are settled in its Details section, and the model follows them.
 Where the specification leaves a cycle within a crossing free (when a drop or a fixed discard reaches its counter), the model refuses any read of that counter inside the window, so no case depends on it.
+
+A relock flush counts every record that has not fully reached the lanes.
+The words allocated for the crossing that the relock removes never appear, so the records they belong to are counted as well, the ones that this allocation would have finished included.
+Record c of module m joins the queue at the end of cycle P + 3m + 11, with P the boundary of c, and a relock boundary F counts it only when that edge comes before F.
+When the record was dropped at write and F comes first, the model takes the drop back with its count, flag and interrupt bit.
+The fixed records that an L decrease at X discards are counted by the model when their due crossing is allocated, so a flush before that loses them without a count.
 
 Test plan cover points
 ----------------------
@@ -190,3 +256,59 @@ The cover points of the test plan sit in ``dv/tb/vae_tb_cover.sv``, which is bou
      - refused swap, fixed discard, scrub writeback, scrub pass, double-bit error found by the scrubber, encoder record with a corrected and with an uncorrectable weight error
    * - register port and upsets
      - stalled APB access, PSLVERR, interrupt, SEU in the global group and in a module group
+
+Gate-level checks
+-----------------
+
+``make gate`` simulates the netlist that ``make synth`` writes (``1_2_yosys.v``), or the netlist given as ``GATE_NETLIST``, with the ASAP7 RVT cell models of the installed flow (``$FLOW_HOME/platforms/asap7/verilog/stdcell``: the AO, OA, SIMPLE, INVBUF and SEQ RVT files and ``empty.v``).
+The models are read where the flow keeps them and are never copied into the project.
+``dv/gate/run_gate.py`` copies the netlist into the build folder with its top module renamed to ``vae_gate_netlist``, and ``dv/gate/vae_gate_top.sv`` places a parameterized ``vae_top`` around it, so the testbenches connect to the netlist as they do to the RTL.
+``N_MODULES`` and ``N_LANES`` are read from the widths of ``i_mod_valid`` and ``o_lane_data``.
+The script fails when a tool, a cell model or the netlist is missing, and prints one line per check in the same form as the other runners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - simulator
+     - check
+   * - ``gate:reset_held``
+     - Icarus Verilog
+     - reset from X, every other input held low
+   * - ``gate:reset_random``
+     - Icarus Verilog
+     - reset from X, inputs random during reset
+   * - ``gate:case_topn``
+     - Verilator
+     - the ``topn`` top-level case against the reference model
+
+Reset from X
+~~~~~~~~~~~~
+
+Icarus starts every net and flop of the netlist at X, and ``dv/gate/vae_gate_reset_tb.sv`` gives no initial values.
+The testbench holds ``i_rst_n`` low for 4 cycles from the start of simulation and checks the 200 cycles after that, sampling the outputs at the falling edge:
+
+- From the cycle after the first reset edge until ``i_rst_n`` rises, the lanes are zero and ``o_lane_strobe``, ``o_irq`` and ``o_pready`` are low.
+- In every cycle after reset, ``o_lane_strobe``, ``o_irq``, ``o_pready`` and ``o_pslverr`` are 0 or 1, and the lanes are zero.
+- ``o_pready`` is low in the first cycle with ``i_rst_n`` high.
+
+In the held run every other input stays low.
+In the random run every input is random while ``i_rst_n`` is low (seed ``--seed``, default 1).
+After reset the strobe, BCR, valid, PSEL and PENABLE inputs stay low, so the timer never starts and the lanes must stay zero, while the link data, PADDR, PWDATA and PWRITE keep changing.
+``o_prdata`` is not checked because APB gives it a meaning only in the access cycle of a read, and the log notes the cycles in which it has unknown bits.
+
+Icarus prints ``sorry: ifnone with an edge-sensitive path is not supported`` for the specify blocks of some sequential cells.
+The simulation runs without delays, so these lines do not affect the result.
+
+Top-level case
+~~~~~~~~~~~~~~
+
+The ``topn`` case runs a top-N module beside an encoder module and a threshold module, then widens N from 2 to 12.
+Verilator builds the testbench of ``dv/tb`` with the netlist in place of the RTL, from the file list ``dv/gate/vae_gate.f`` and with the options of ``dv/run_tests.py``.
+The bind files ``vae_tb_upset.sv`` and ``vae_tb_cover.sv`` are left out, because the netlist no longer has ``vae_tmr_reg`` or the internal nets that the cover points read, and the build defines ``VAE_TB_NO_UPSET`` and ``VAE_TB_NO_WEIGHT_FLIP``.
+The script refuses a case with ``U`` or ``V`` commands and a case generated for other parameters than the netlist.
+Verilator is a two-state simulator and the flops start random (``+verilator+rand+reset+2``), so this check covers function only, and unknown values are left to the Icarus checks.
+
+On the full default netlist (727,559 cells) the Icarus build takes about 2 minutes and 7.5 GB, and each reset run about 3 minutes and 2.6 GB, with the two runs in parallel (``make gate``).
+Both reset runs pass on that netlist, and ``o_prdata`` has unknown bits in every checked cycle while no access is made.
+The Verilator build of the top-level case has not finished on a netlist of this size, which ``gate:case_topn`` in the known issues describes.

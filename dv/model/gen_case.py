@@ -110,15 +110,18 @@ class Scenario:
         self.commands.append(tuple(fields))
 
     def bcr(self, k, p, delay):
+        """BCR on the pin at crossing k phase p; the design takes it in the cycle after."""
         self.commands.append(("B", k, p))
-        dut = self.dut_crossing(k) + 1 + delay
-        start = [s for s in self.segments if s[0] <= k][-1]
+        taken = (CYCLES * k + p + 1) // CYCLES
+        dut = self.dut_crossing(taken) + 1 + delay
+        start = [s for s in self.segments if s[0] <= taken][-1]
         self.zero_points.append((start[0], dut))
         self.zero_points.sort()
 
     def reset(self, k, p, length):
+        """The first strobe taken after the reset is the first one driven in a cycle with i_rst_n high."""
         self.commands.append(("X", k, p, length))
-        first = (CYCLES * k + p + length + CYCLES - 1) // CYCLES
+        first = (CYCLES * k + p + length) // CYCLES + 1
         self.segments.append((first, 0))
 
     def irq(self, k):
@@ -674,7 +677,7 @@ def case_tmr_upsets(s):
     reads = [s.read(COUNTER["SEU"], 0)] + [s.read(page(m, 0xF0), 0) for m in range(3)]
     s.seu_sum(reads)
     s.read(COUNTER["SCRUB_FIX"])
-    s.read(COUNTER["WERR_CORR"], 0)
+    s.read(COUNTER["WERR_CORR"])
     s.read(COUNTER["WERR_UNCORR"])
     s.command("Q", end)
     s.flips = flips
@@ -793,7 +796,7 @@ def case_strobe_errors(s):
     x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
     source = batch_source(s, 32)
     s.stream(x - 5, x + 20, range(3), source)
-    for k, phase in ((x + 5, 4), (x + 6, 4), (x + 9, 2), (x + 12, 8)):
+    for k, phase in ((x + 5, 4), (x + 6, 4), (x + 9, 2), (x + 12, 7)):
         s.command("S", k, phase)
     relock = x + 22
     for k in range(relock, relock + 3):
@@ -810,6 +813,220 @@ def case_strobe_errors(s):
     s.read(COUNTER["STROBE_ERR"])
     s.read(IRQ_STATUS, 0x2)
     s.command("Q", back + 32)
+
+
+# RESET, STROBE AND BCR TIMING
+STATUS_TIMER = 0x1007  # running and locked; the masked bits follow the pipeline within a crossing
+
+
+def reset_reads(scenario, k, p):
+    """Register accesses whose first setup phase is at crossing k phase p."""
+    scenario.cursor = CYCLES * k + p
+    scenario.read(0x000)
+    scenario.read(STATUS, STATUS_TIMER)
+    scenario.write(IRQ_ENABLE, 0x2)
+    scenario.read(IRQ_ENABLE)
+    scenario.read(G_LATENCY)
+
+
+def quiet_around(resets):
+    """Skip frames whose words would meet a reset or the crossing after it."""
+    def skip(k, m):
+        return any(first - 1 <= k <= last + 1 for first, last in resets)
+    return skip
+
+
+def case_first_strobe(s):
+    source = batch_source(s, 64)
+
+    # The first strobe on the pin is in the last cycle of crossing -1. The
+    # read set up in that cycle sees the timer stopped, and the next one,
+    # set up in crossing 0 phase 1, sees it running.
+    s.at(-1, 8)
+    s.read(STATUS, STATUS_TIMER)
+    s.read(STATUS, STATUS_TIMER)
+    x = configure(s, 1, modes=encoder_modes(s), weights=showers.load_weights())
+
+    # RESET ENDING ON THE STROBE
+    # i_rst_n rises in phase 8, so the strobe in that cycle is taken.
+    a = x + 12
+    s.reset(a, 4, 13)
+    reset_reads(s, a + 1, 8)
+
+    # STROBE IN THE LAST RESET CYCLE
+    # The access phase of the first read is in the cycle of the strobe that
+    # ends crossing b + 2, and a BCR in the last reset cycle is ignored.
+    b = a + 20
+    s.reset(b, 4, 14)
+    s.command("B", b + 1, 8)
+    reset_reads(s, b + 2, 0)
+    s.at(b + 2, 7)
+    s.read(STATUS, STATUS_TIMER)
+
+    # STROBES NEXT TO A RESET OFF THE GRID
+    # i_rst_n rises in phase 3, a strobe in phase 2 is ignored and the one in
+    # phase 3 starts crossing 0 in phase 4. The regular strobes are then
+    # three wrong strobes, and the third relocks the timer onto the grid.
+    c = b + 20
+    s.reset(c, 4, 8)
+    s.command("S", c + 1, 2)
+    s.command("S", c + 1, 3)
+    reset_reads(s, c + 1, 3)
+    s.segments.append((c + 5, 4))
+
+    end = c + 40
+    resets = [(a, a + 2), (b, b + 2), (c, c + 4)]
+    s.stream(x - 5, end - 6, range(s.n_modules), source, skip=quiet_around(resets))
+    s.at(end - 3, 2)
+    s.read(COUNTER["STROBE_ERR"])
+    s.read(IRQ_STATUS, 0x2)
+    require_bx_match(s)
+    s.command("Q", end)
+
+
+def case_relock(s):
+    modes = {0: mode_word(1), 1: mode_word(2, count=2), 2: mode_word(3, threshold=THRESHOLD)}
+    x = configure(s, 0, modes=modes, quotas={2: quota_word(2, 3, 1)}, weights=showers.load_weights())
+    source = batch_source(s, 64)
+    patterns = [row_pattern((2, 1, 0)), row_pattern((1, 0, 0)), 0, row_pattern((3, 2, 1))]
+    pattern = threshold_source(s, patterns)
+
+    # The strobe moves to phase 3 for good. The design relocks at the third
+    # strobe, so its boundaries fall in phase 4 of the testbench crossings.
+    j = x + 30
+    end = j + 40
+    move_strobe(s, j, 3, end - j)
+    s.segments.append((j + 3, j + 4))
+    s.stream(x - 5, end - 6, range(3), lambda k, m: pattern(k, m) if m == 2 else source(k, m))
+    s.at(end - 3, 2)
+    s.read(COUNTER["STROBE_ERR"])
+    counter_reads(s, names=("CRC_ERR", "TRUNC"))
+    require_bx_match(s)
+    s.command("Q", end)
+
+
+def case_bcr_strobe(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    source = batch_source(s, 64)
+
+    # A BCR one cycle before the strobe on the pins belongs to the crossing
+    # that the strobe ends, one in the cycle of the strobe or one cycle after
+    # it to the next crossing.
+    k = x + 20
+    for offset in (-1, 0, 1):
+        s.bcr(k - 1 + (offset + 8) // CYCLES, (offset + 8) % CYCLES, 0)
+        k += 15
+    s.stream(x - 5, k + 10, range(s.n_modules), source)
+    end = k + 15
+    quiet_reads(s, end - 2, names=("BX_MISMATCH",))
+    s.command("Q", end)
+
+
+def case_apb_after_reset(s):
+    # APB access right after the reset at the start of the case
+    reset_reads(s, -1, 0)
+    x = configure(s, 1, modes=encoder_modes(s), weights=showers.load_weights(), latency=10)
+    source = batch_source(s, 64)
+
+    # MID-TRAFFIC RESET
+    # An access phase in the first reset cycle completes with the data from
+    # before the reset, and the write in the same position is lost.
+    a = x + 15
+    s.at(a, 1)
+    s.write(CTRL, 1 << 8)
+    s.cursor = CYCLES * a + 5
+    s.read(G_LATENCY)
+    s.reset(a, 6, 20)
+    h = CYCLES * a + 6 + 20
+    reset_reads(s, h // CYCLES, h % CYCLES)
+
+    # ONE-CYCLE RESET
+    b = a + 25
+    s.at(b, 0)
+    s.write(G_LATENCY, 12)
+    s.cursor = CYCLES * b + 3
+    s.write(IRQ_ENABLE, 0x1F)
+    s.reset(b, 4, 1)
+    reset_reads(s, b, 5)
+
+    # RESET WHILE THE TIMER IS STOPPED
+    # A single cycle with i_rst_n high separates two resets. The read set up
+    # in it has its access phase in the first cycle of the second reset.
+    c = b + 20
+    s.reset(c, 2, 5)
+    s.at(c, 7)
+    s.read(0x000)
+    s.reset(c, 8, 3)
+    reset_reads(s, c + 1, 2)
+
+    end = c + 30
+    resets = [(a, a + 3), (b, b), (c, c + 1)]
+    s.stream(x - 5, end - 6, range(s.n_modules), source, skip=quiet_around(resets))
+    s.at(end - 3, 2)
+    s.read(COUNTER["STROBE_ERR"])
+    counter_reads(s, names=("BX_MISMATCH", "CRC_ERR"), globals_=())
+    s.command("Q", end)
+
+
+def require_bx_match(scenario):
+    """The last module reads of BX_MISMATCH must be zero, so every stored frame carried the expected BX."""
+    reads = [scenario.read(page(m, MODULE_COUNTER["BX_MISMATCH"])) for m in range(scenario.n_modules)]
+
+    def check(model, expect):
+        if any(apb_result(expect, index) for index in reads):
+            raise ValueError("frames carry a BX that the model does not expect")
+        return "no BX mismatch"
+    scenario.require(check)
+
+
+def move_strobe(scenario, k, phase, strobes):
+    """Drive the strobe in the given phase instead of phase 8 from crossing k for a number of strobes."""
+    for i in range(strobes):
+        scenario.command("S", k + i, phase)
+        scenario.command("N", k + i + 1)
+
+
+def case_relock_threshold(s):
+    modes = {0: mode_word(3, threshold=THRESHOLD), 1: mode_word(3, threshold=THRESHOLD), 2: mode_word(1)}
+    quotas = {0: quota_word(2, 4, 1), 1: quota_word(2, 4, 2)}
+    x = configure(s, 0, modes=modes, quotas=quotas, weights=showers.load_weights())
+    patterns = [row_pattern((15, 16, 16)), row_pattern((7, 9, 1)), row_pattern((3, 2, 0)), row_pattern((16, 6, 0)),
+                0, row_pattern((5, 0, 0))]
+    source = batch_source(s, 64)
+    pattern = threshold_source(s, patterns)
+
+    # SHORT MOVE
+    # Three strobes in phase 3 relock the timer to phase 4, and the three
+    # regular strobes that follow relock it back to phase 0, one crossing
+    # later than before.
+    j = x + 30
+    move_strobe(s, j, 3, 3)
+    s.segments.append((j + 3, s.dut_crossing(j + 2) + 2))
+
+    # LONG MOVE
+    # Fifteen strobes in phase 5 keep the timer in phase 6 long enough for
+    # the queues to fill again before the second pair of flushes.
+    e = j + 40
+    dut = s.dut_crossing(e + 2)
+    move_strobe(s, e, 5, 15)
+    s.segments.append((e + 3, dut + 2))
+
+    end = e + 60
+    s.stream(x - 5, end - 20, range(3), lambda k, m: source(k, m) if m == 2 else pattern(k, m))
+    s.at(end - 3, 2)
+    s.read(COUNTER["STROBE_ERR"])
+    trunc = [s.read(page(m, MODULE_COUNTER["TRUNC"])) for m in range(2)]
+    s.read(page(2, MODULE_COUNTER["CRC_ERR"]))
+    require_bx_match(s)
+    s.command("Q", end)
+
+    def check(model, expect):
+        relocks = [line for line in expect if line.startswith("R ")]
+        flushed = [k for k, (_, flags) in pool_headers(expect, s.n_modules).items()
+                   if any(flags) and any(int(line.split()[1]) == k - 1 for line in relocks)]
+        return "%d relocks, truncation counts %s, %d crossings after a relock with truncated flags" % (
+            len(relocks), [apb_result(expect, index) for index in trunc], len(flushed))
+    s.require(check)
 
 
 # EXPECTATION HELPERS
@@ -962,6 +1179,243 @@ def case_review_bcr_threshold_bx(s):
     s.require(check)
 
 
+# TIMER CHANGE REVIEW CASES
+def relock_for_good(s, moves, end):
+    """Move the strobe pin to a new phase for good at each (crossing, phase); returns the relock boundary cycles."""
+    grid, relocks = 0, []
+    for i, (k, phase) in enumerate(moves):
+        last = moves[i + 1][0] if i + 1 < len(moves) else end
+        move_strobe(s, k, phase, last - k)
+        s.segments.append((k + 3, s.dut_crossing(k + 2) + (2 if phase + 1 > grid else 1)))
+        grid = phase + 1
+        relocks.append(CYCLES * (k + 2) + phase + 1)
+    return relocks
+
+
+def swap_cmd_at(s, setup, bits):
+    if s.cursor > setup:
+        raise ValueError("APB traffic still runs at the SWAP_CMD setup cycle %d" % setup)
+    s.cursor = setup
+    return s.write(SWAP_CMD, bits)
+
+
+def bias_writes(s, seed):
+    words = vm.pack_weights(**other_weights(seed))
+    for w in range(154, 163):
+        s.write(0x400 + 4 * w, words[w])
+
+
+def zero_reads(s, addresses):
+    """Reads that the case requires the model to return as zero."""
+    reads = [s.read(addr) for addr in addresses]
+
+    def check(model, expect):
+        values = [apb_result(expect, index) for index in reads]
+        if any(values):
+            raise ValueError("reads of %s return %s" % (["%03x" % a for a in addresses], values))
+        return "%d reads are zero" % len(reads)
+    s.require(check)
+
+
+def header_of(expect, k):
+    for line in expect:
+        fields = line.split()
+        if fields[0] == "L" and int(fields[1]) == k:
+            return int(fields[2], 16)
+    raise ValueError("no L line for crossing %d" % k)
+
+
+def case_review_t3_swap_relock(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    moves = [(x + 45, 2), (x + 75, 4), (x + 105, 0)]
+    end = x + 140
+    relocks = relock_for_good(s, moves, end)
+
+    # The SWAP_CMD access cycle is one, two and three cycles before the
+    # relock boundary, so X is the boundary after it twice and the relock
+    # boundary itself once.
+    stages = [
+        (1, {1: mode_word(2, count=3)}, None),
+        (2, {1: mode_word(1), 2: mode_word(2, count=4)}, 2),
+        (3, {0: mode_word(1, cal_shift=6)}, 3),
+    ]
+    for (k, _), relock, (lead, modes, seed) in zip(moves, relocks, stages):
+        s.at(k - (38 if seed is None else 14), 1)
+        if seed is None:
+            s.load_weights(vm.pack_weights(**other_weights(1)))
+        else:
+            bias_writes(s, seed)
+        for m, word in modes.items():
+            s.write(page(m, 0x00), word)
+        swap_cmd_at(s, relock - lead - 1, 3)
+        s.read(SWAP_STATUS, 0x3)
+        s.read(page(1, 0x80))
+        s.read(page(2, 0x80))
+        s.at(k + 4, 4)
+        s.read(SWAP_STATUS, 0xF)
+        s.read(page(0, 0x80))
+        s.read(page(1, 0x80))
+    s.stream(x - 5, end - 6, range(3), batch_source(s, 64))
+    require_bx_match(s)
+    s.command("Q", end)
+
+    expected = [s.dut_crossing(k + 3) - (lead == 3) for (k, _), (lead, _, _) in zip(moves, stages)]
+
+    def check(model, expect):
+        landed = [crossing for crossing, _ in model.swap_log[1:]]
+        if landed != expected:
+            raise ValueError("swaps land on crossings %s, not %s" % (landed, expected))
+        return "swaps land on crossings %s, relock boundaries at cycles %s" % (landed, relocks)
+    s.require(check)
+
+
+def case_review_t4_bcr_stopped(s):
+    latency = 8
+    a, b, end = 40, 80, 120
+    s.bcr(-1, 8, 0)  # with the first strobe
+
+    # RESETS WITH A LATE FIRST STROBE
+    # Three missing strobes keep the timer stopped for three crossings after
+    # each reset, long enough for the aligners to lock before crossing 0.
+    for start in (a, b):
+        s.at(start - 3)
+        zero_reads(s, [page(m, MODULE_COUNTER["BX_MISMATCH"]) for m in range(s.n_modules)])
+        s.command("X", start, 1, 3)
+        for k in range(start + 1, start + 4):
+            s.command("N", k)
+        s.segments.append((start + 4, 0))
+
+    # STOPPED TIMER
+    # BCRs in the first cycle with i_rst_n high, in the middle and in the
+    # cycle before the first strobe are ignored, and the next reset has its
+    # BCR with the first strobe.
+    for k, p in ((a, 4), (a + 1, 5), (a + 3, 7)):
+        s.command("B", k, p)
+    s.bcr(b + 3, 8, 0)
+
+    s.stream(-1, end - 6, range(s.n_modules), batch_source(s, 64), skip=lambda k, m: k in (a, b))
+    require_bx_match(s)
+    s.command("Q", end)
+
+    # Crossing 1 + L carries the BX of input crossing 1 in its header.
+    wanted = {1 + latency: 0, a + 5 + latency: 1, b + 5 + latency: 0}
+
+    def check(model, expect):
+        seen = {k: header_of(expect, k) >> 18 & 0xFFF for k in wanted}
+        if seen != wanted:
+            raise ValueError("header BX of input crossing 1 after each start: %s, not %s" % (seen, wanted))
+        return "header BX of input crossing 1 after each start: %s" % list(seen.values())
+    s.require(check)
+
+
+T5_PINS = (1, 2, 4, 5, 7, 0)
+
+
+def case_review_t5_trunc_edges(s):
+    x = configure(s, 0, modes=threshold_modes(s), bank=False)
+    pattern = threshold_source(s, [row_pattern((3, 2, 1)), row_pattern((1, 1, 0)), row_pattern((4, 0, 2))])
+
+    # The first three frames lock the aligners. Each move relocks with its
+    # third strobe pin in the given phase, and the regular strobes relock
+    # back four crossings later. Frames arrive only in the three crossings
+    # before a relock, so three records meet each flush alone: one queued,
+    # one written in the crossing that the relock ends and one still in the
+    # datapath.
+    for k in range(x + 1, x + 4):
+        for m in range(3):
+            s.frame(k, 1, m, pattern(k, m))
+    reads = []
+    j = x + 14
+    for phase in T5_PINS:
+        move_strobe(s, j, phase, 3)
+        s.segments.append((j + 3, s.dut_crossing(j + 2) + 2))
+        for k in range(j - 1, j + 2):
+            for m in range(3):
+                s.frame(k, 1, m, pattern(k, m))
+        s.at(j + 12, 2)
+        reads.append([s.read(page(m, MODULE_COUNTER["TRUNC"])) for m in range(3)])
+        j += 16
+    end = j + 4
+    require_bx_match(s)
+    s.command("Q", end)
+
+    # Record m of input crossing c is queued at the end of cycle P + 3m + 11,
+    # and the relock boundary is P + 10 + pin phase.
+    wanted = [[1 + (phase > 1 + 3 * m) for m in range(3)] for phase in T5_PINS]
+
+    def check(model, expect):
+        totals = [[apb_result(expect, index) for index in row] for row in reads]
+        deltas = [[now - before for now, before in zip(row, [0, 0, 0] if i == 0 else totals[i - 1])]
+                  for i, row in enumerate(totals)]
+        if deltas != wanted:
+            raise ValueError("truncations per relock %s, not %s" % (deltas, wanted))
+        return "truncations per relock (pin phases %s): %s" % (list(T5_PINS), deltas)
+    s.require(check)
+
+
+def case_review_t6_frame_at_relock(s):
+    latency = 8
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    j = x + 20
+    end = j + 40
+    relock = relock_for_good(s, [(j, 3)], end)[0]
+
+    # Module 0 sends a frame whose sixth word arrives in the relock boundary
+    # cycle and module 1 one whose sixth word arrives in the cycle before.
+    source = batch_source(s, 64)
+    for m, last in ((0, relock), (1, relock - 1)):
+        k, p = divmod(last - 5, CYCLES)
+        s.frame(k, p, m, source(k, m))
+    s.stream(x - 5, end - 6, range(3), source, skip=lambda k, m: k == j + 2 and m < 2)
+    require_bx_match(s)
+    s.command("Q", end)
+
+    due = j + 3 + latency
+
+    def check(model, expect):
+        header = header_of(expect, due)
+        masked = [header >> (14 - 6 * m) & 1 for m in range(3)]
+        if masked != [0, 1, 0]:
+            raise ValueError("crossing %d masks modules %s" % (due, masked))
+        return "fixed records of the input crossing after the relock leave in crossing %d, masked %s" % (due, masked)
+    s.require(check)
+
+
+def case_review_t7_discard_relock(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights(), latency=10)
+    discards = []
+
+    # The swap lands on the relock boundary, one crossing before it, and in
+    # a run without a relock, each time with L going from 10 to 6 and then
+    # back to 10 for the next run.
+    j = x + 15
+    for offset in (0, 1, None):
+        s.at(j - 6, 1)
+        s.write(G_LATENCY, 6)
+        if offset is None:
+            swap_cmd_at(s, CYCLES * (j + 1) + 1, 1)
+        else:
+            move_strobe(s, j, 4, 3)
+            s.segments.append((j + 3, s.dut_crossing(j + 2) + 2))
+            swap_cmd_at(s, CYCLES * (j + 2) + 1 if offset == 0 else CYCLES * (j + 1) + 2, 1)
+        s.at(j + 16, 2)
+        discards.append(s.read(COUNTER["FIXED_DISCARD"]))
+        s.read(0x06C)
+        configure(s, j + 17, bank=False, latency=10)
+        j += 36
+    s.stream(x - 5, j - 10, range(3), batch_source(s, 64))
+    require_bx_match(s)
+    s.command("Q", j)
+
+    def check(model, expect):
+        totals = [apb_result(expect, index) for index in discards]
+        counts = [totals[0], totals[1] - totals[0], totals[2] - totals[1]]
+        if counts != [0, 0, 4 * s.n_modules]:
+            raise ValueError("FIXED_DISCARD counts %s" % counts)
+        return "FIXED_DISCARD counts with the relock at X, at X + 1 and without a relock: %s" % counts
+    s.require(check)
+
+
 def sweep_case(s):
     n, lanes = s.n_modules, s.n_lanes
     encoder = {m: mode_word(1 if 1 + 2 * (m + 1) <= lanes else 0) for m in range(n)}
@@ -1014,10 +1468,20 @@ CASES = {
     "scrub_double": (3, 7, 44, case_scrub_double),
     "fixed_latency_100k": (3, 7, 38, case_fixed_latency_100k),
     "strobe_errors": (3, 7, 39, case_strobe_errors),
+    "first_strobe": (3, 7, 45, case_first_strobe),
+    "relock": (3, 7, 46, case_relock),
+    "bcr_strobe": (3, 7, 47, case_bcr_strobe),
+    "apb_after_reset": (3, 7, 48, case_apb_after_reset),
+    "relock_threshold": (3, 7, 49, case_relock_threshold),
     "review_quiet_to_threshold": (3, 7, 40, case_review_quiet_to_threshold),
     "review_deadline_order": (3, 7, 41, case_review_deadline_order),
     "review_drr_shares": (3, 8, 42, case_review_drr_shares),
     "review_bcr_threshold_bx": (3, 7, 43, case_review_bcr_threshold_bx),
+    "review_t3_swap_relock": (3, 7, 60, case_review_t3_swap_relock),
+    "review_t4_bcr_stopped": (3, 7, 61, case_review_t4_bcr_stopped),
+    "review_t5_trunc_edges": (3, 7, 62, case_review_t5_trunc_edges),
+    "review_t6_frame_at_relock": (3, 7, 63, case_review_t6_frame_at_relock),
+    "review_t7_discard_relock": (3, 7, 64, case_review_t7_discard_relock),
 }
 for _modules in range(1, 4):
     for _lanes in range(4, 9):

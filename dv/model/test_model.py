@@ -194,6 +194,39 @@ def test_read_meeting_a_loose_count_is_refused():
     model.check_loose(100 + vm.CYCLES + vm.LOOSE_MARGIN + 1, read)
 
 
+def status_reads(model, commands):
+    expect = model.run(commands)
+    return [int(line.split()[2], 16) for line in expect if line.startswith("A ")]
+
+
+def test_strobe_is_taken_one_cycle_after_the_pin():
+    # Reset from crossing 2 phase 4 to phase 8 of crossing 3: the regular strobe in that last reset cycle
+    # is ignored, so the timer starts in crossing 5 and the read in crossing 4 finds it stopped.
+    commands = [("X", 2, 4, 14), ("R", 4, 3, 0x014), ("R", 5, 1, 0x014), ("Q", 8)]
+    assert [value >> 12 & 1 for value in status_reads(vm.Model(3, 7), commands)] == [0, 1]
+
+
+def test_bcr_before_the_strobe_belongs_to_the_ending_crossing():
+    model = vm.Model(3, 7)
+    model.run([("B", 4, 7), ("Q", 8)])
+    assert model.bx_of[5] == 0 and model.bx_of[4] == 4
+    model = vm.Model(3, 7)
+    model.run([("B", 4, 8), ("Q", 8)])
+    assert model.bx_of[5] == 5 and model.bx_of[6] == 0
+
+
+def test_werr_corr_counts_at_its_cycle():
+    # One flipped bit in word 150 of the active bank 0: module 0 of crossing 2 reads it at P + 2 and
+    # counts, so a read set up in cycle P + 16 misses the count and one set up in P + 17 sees it.
+    boundary = 2 * vm.CYCLES
+    flip = ("V", 1, 8, 0, 150, 5)
+    seen = []
+    for setup in (boundary + 16, boundary + 17):
+        read = ("R", setup // vm.CYCLES, setup % vm.CYCLES, 0x084)
+        seen += status_reads(vm.Model(1, 4), [flip, read, ("Q", 6)])
+    assert seen == [0, 1]
+
+
 def test_small_case_runs():
     import gen_case
     _, model, expect = gen_case.build("enc_latency_6")

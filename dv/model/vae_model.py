@@ -1,5 +1,7 @@
 """Bit-exact transaction-level reference model of Veronica-AE."""
 
+import heapq
+
 import numpy as np
 
 # CONSTANTS
@@ -13,6 +15,17 @@ SCRUB_STEP = 4
 SCRUB_VISITS = 2 * BANK_WORDS
 RESET_LEAD = 9  # first cycle with i_rst_n high is nine cycles before crossing 0
 LOOSE_MARGIN = 2  # cycles after its crossing in which a loosely timed count may still land
+
+# ENCODER READS
+# Words read for module m in beat j, as cycle offsets from the boundary
+# (plus 3m + j), and the cycles after the boundary (plus 3m) at which the
+# record is complete and at which it counts.
+CONV_WORDS = tuple(range(144, 154)) + (162,)
+BIAS_WORDS = tuple(range(154, 163))
+READ_BEATS = ((2, CONV_WORDS), (8, None), (9, BIAS_WORDS))
+RECORD_DONE = 11
+COUNT_CYCLE = 16
+READ, FINISH, WRITEBACK = 0, 1, 2  # order of bank events within one cycle
 
 MODE_DISABLED, MODE_ENCODER, MODE_TOPN, MODE_THRESHOLD = 0, 1, 2, 3
 
@@ -383,8 +396,12 @@ class Allocator:
 
 
 # THRESHOLD RECORDS
+QUEUE_EDGE = 11  # record of module m joins the queue at the end of cycle boundary + 3m + 11
+
+
 class Record:
-    __slots__ = ("module", "crossing", "bx", "entries", "total", "deadline", "sent", "dropped", "words", "cut", "age")
+    __slots__ = ("module", "crossing", "bx", "entries", "total", "deadline", "sent", "dropped", "words", "cut", "age",
+                 "queued")
 
     def __init__(self, module, crossing, bx, entries, total, deadline):
         self.module, self.crossing, self.bx = module, crossing, bx
@@ -394,6 +411,7 @@ class Record:
         self.cut = 0
         self.age = 0
         self.words = 2 + (len(entries) + 1) // 2
+        self.queued = None
 
     def gone(self):
         return self.dropped or self.sent == self.words
@@ -476,12 +494,16 @@ class Model:
         self.modules = [Module() for _ in range(n)]
         self.ring = {}
         self.pending_records = {}
+        self.written = {}
         self.trunc_flags = {}
         self.lanes = {}
         self.allocator = Allocator(n)
         self.scrub_next = None
         self.scrub_index = 0
         self.scrub_last = {}
+        self.bank_events = []
+        self.bank_sequence = 0
+        self.apb_bank_write = {}
         self.loose = []
 
     # COUNTERS AND IRQ
@@ -576,14 +598,27 @@ class Model:
 
     # FLUSH
     def flush(self):
+        """Relock flush; the crossing is already the one that starts here."""
         for module in self.modules:
             module.slots = [None] * 8
         self.ring = {}
         self.pending_records = {}
+        self.bank_events = [event for event in self.bank_events if event[3][0] != "discard"]
+        heapq.heapify(self.bank_events)
+
+        # The words allocated for this crossing never reach the lanes, so
+        # records finished by that allocation are discarded like the others.
+        removed = self.lanes.pop(self.crossing, None)
         for m, module in enumerate(self.modules):
-            for record in module.queue:
-                if not record.gone():
-                    self.flag_truncation(m, self.crossing + 1)
+            # A record whose queue edge is not before the relock boundary is
+            # still in the datapath, so it goes without a count.
+            written, before = self.written.get(m, (None, None))
+            if before and written.queued >= self.now:
+                self.take_back_drop(m, written, before)
+            lost = [record for record in module.queue if not record.gone() and record.queued < self.now]
+            lost += [record for record in (removed["records"] if removed else ()) if record.module == m]
+            for _ in lost:
+                self.flag_truncation(m, self.crossing + 1)
             module.queue = []
             module.used = 0
 
@@ -619,10 +654,12 @@ class Model:
                 for due in sorted(self.ring):
                     entry = self.ring[due]
                     if entry["crossing"] < x and due >= x + latency_new:
-                        for m in range(self.n_modules):
-                            if entry["records"][m] is not None:
-                                self.count("FIXED_DISCARD")
-                                self.loose_count("FIXED_DISCARD", latency_old + 1)
+                        records = sum(record is not None for record in entry["records"][:self.n_modules])
+                        if records:
+                            # The records stay in the ring until their due crossing is allocated and
+                            # are counted then, so a flush before that discards them without a count.
+                            self.bank_event(self.now + CYCLES * (due - 1 - x), FINISH, ("discard", records))
+                            self.loose_count("FIXED_DISCARD", latency_old + 1)
                         del self.ring[due]
             self.out_switch = (x + latency_new, self.active.copy())
         if self.swap_bits & 2:
@@ -630,8 +667,84 @@ class Model:
             self.bank_stall_until = x + 2
         self.busy_until = x + latency_new
 
-    def bank_has_double(self, bank):
-        return [w for w in range(BANK_WORDS) if self.flips[bank][w] and bin(self.flips[bank][w]).count("1") >= 2]
+    # ENCODER READS AND THEIR COUNTS
+    def bank_event(self, cycle, order, action):
+        self.bank_sequence += 1
+        heapq.heappush(self.bank_events, (cycle, order, self.bank_sequence, action))
+
+    def schedule_reads(self, entry, m, bank):
+        start = self.now + 3 * m
+        record = {"entry": entry, "module": m, "bank": bank, "single": False, "double": None, "start": self.now}
+        for j in range(3):
+            for offset, words in READ_BEATS:
+                self.bank_event(start + j + offset, READ, ("read", record, words or range(48 * j, 48 * j + 48)))
+        self.bank_event(start + RECORD_DONE, FINISH, ("finish", record))
+        self.bank_event(start + COUNT_CYCLE, FINISH, ("count", record))
+
+    def encoder_read(self, record, words):
+        for word in words:
+            flipped = bin(self.flips[record["bank"]][word]).count("1")
+            if flipped == 1:
+                record["single"] = True
+            elif flipped >= 2 and record["double"] is None:
+                record["double"] = word
+
+    def finish_record(self, record):
+        if record["double"] is None:
+            return
+        m, entry = record["module"], record["entry"]
+        entry["werr"][m] = True
+        entry["records"][m] = ("enc", None)
+        self.raise_irq(IRQ_WERR)
+        if not self.werr_info & 1:
+            self.werr_info = 1 | (record["bank"] << 1) | (record["double"] << 8)
+
+    def count_record(self, record):
+        if record["double"] is not None:
+            self.count("WERR_UNCORR")
+        elif record["single"]:
+            self.count("WERR_CORR")
+
+    def drop_records(self, cycle):
+        """A flush in this cycle discards the records whose count cycle is later, without counting them."""
+        dropped = {id(action[1]) for _, _, _, action in self.bank_events
+                   if action[0] == "count" and action[1]["start"] < cycle
+                   and action[1]["start"] + 3 * action[1]["module"] + COUNT_CYCLE > cycle}
+        self.bank_events = [event for event in self.bank_events
+                            if event[3][0] not in ("read", "finish", "count") or id(event[3][1]) not in dropped]
+        heapq.heapify(self.bank_events)
+
+    def bank_until(self, limit, last_order=WRITEBACK):
+        """Run encoder reads, scrub steps and counts in time order up to cycle limit and order last_order."""
+        events = self.bank_events
+        while True:
+            if self.scrub_next is not None and self.scrub_next <= limit:
+                if not events and not any(self.flips[0]) and not any(self.flips[1]):
+                    self.scrub_skip(limit)
+                    continue
+                self.bank_event(self.scrub_next, READ, ("scrub", self.scrub_index))
+                self.scrub_index += 1
+                self.scrub_next += SCRUB_STEP
+                continue
+            if not events or (events[0][0], events[0][1]) > (limit, last_order):
+                return
+            cycle, _, _, action = heapq.heappop(events)
+            kind = action[0]
+            if kind == "read":
+                self.encoder_read(action[1], action[2])
+            elif kind == "finish":
+                self.finish_record(action[1])
+            elif kind == "count":
+                self.count_record(action[1])
+            elif kind == "scrub":
+                self.scrub(cycle, action[1])
+            elif kind == "writeback":
+                self.writeback(cycle, action[1], action[2], action[3])
+            elif kind == "pass":
+                self.count("SCRUB_PASS")
+            elif kind == "discard":
+                for _ in range(action[1]):
+                    self.count("FIXED_DISCARD")
 
     def weights_for(self, bank):
         key = (bank, self.bank_version[bank])
@@ -646,8 +759,6 @@ class Model:
         latency = settings.latency
         bank = self.active_bank
         entry = {"crossing": c, "bx": self.bx, "masked": [True] * 3, "records": [None] * 3, "werr": [False] * 3}
-        double = None
-        single = None
         for m, module in enumerate(self.modules):
             mode = settings.module_mode(m)
             slot = module.slots[(c - 1 - settings.delay(m)) % 8]
@@ -672,28 +783,12 @@ class Model:
                 cells = calibrate(frame_codes(slot[1]), settings.cal_bytes(m), settings.cal_shift(m))
 
             if mode == MODE_ENCODER:
-                if double is None and not any(self.flips[bank]):
-                    double, single = False, False
-                if double is None:
-                    doubles = self.bank_has_double(bank)
-                    double = bool(doubles)
-                    single = any(self.flips[bank][w] for w in range(BANK_WORDS))
-                    if doubles:
-                        self.raise_irq(IRQ_WERR)
-                        if not self.werr_info & 1:
-                            self.werr_info = 1 | (bank << 1) | (doubles[0] << 8)
-                if double:
-                    self.count("WERR_UNCORR")
-                    entry["werr"][m] = True
+                if masked:
                     entry["records"][m] = ("enc", None)
                 else:
-                    if single:
-                        self.count("WERR_CORR")
-                    if masked:
-                        entry["records"][m] = ("enc", None)
-                    else:
-                        self.jobs.append((slot[1], settings.cal_bytes(m), settings.cal_shift(m), self.weights_for(bank)))
-                        entry["records"][m] = ("enc", len(self.jobs) - 1)
+                    self.jobs.append((slot[1], settings.cal_bytes(m), settings.cal_shift(m), self.weights_for(bank)))
+                    entry["records"][m] = ("enc", len(self.jobs) - 1)
+                self.schedule_reads(entry, m, bank)
             elif mode == MODE_TOPN:
                 count = settings.count(m)
                 if masked:
@@ -703,10 +798,13 @@ class Model:
                     entry["records"][m] = ("topn", len(self.jobs) - 1)
             elif mode == MODE_THRESHOLD and not masked:
                 entries, total = threshold_select(cells, settings.threshold(m))
-                self.pending_records[(c, m)] = Record(m, c, self.bx, entries, total, c + latency + 4)
+                record = Record(m, c, self.bx, entries, total, c + latency + 4)
+                record.queued = self.now + 3 * m + QUEUE_EDGE
+                self.pending_records[(c, m)] = record
         self.ring[c + latency] = entry
 
     def write_record(self, c):
+        self.written = {}
         for m, module in enumerate(self.modules):
             record = self.pending_records.pop((c, m), None)
             if record is None:
@@ -714,8 +812,21 @@ class Model:
             if len(record.entries) <= REGION_ENTRIES - module.used and len(module.queue) < DESCRIPTORS:
                 module.queue.append(record)
                 module.used += len(record.entries)
+                self.written[m] = (record, None)
             else:
+                before = (self.module_counters[m]["TRUNC"], self.irq_status >> (8 + m) & 1)
                 self.flag_truncation(m, c + 3)
+                self.written[m] = (record, before)
+
+    def take_back_drop(self, m, record, before):
+        """Undo a drop at write whose queue edge a relock boundary cut off."""
+        count, flagged = before
+        table = self.module_counters[m]
+        if count < 0xFFFF:
+            table["TRUNC"] -= 1
+        if table["TRUNC"] == count and not flagged:
+            self.irq_status &= ~(1 << (8 + m))
+        self.trunc_flags.get(record.crossing + 3, set()).discard(m)
 
     def release(self, module):
         while module.queue and module.queue[0].gone():
@@ -858,44 +969,42 @@ class Model:
         self.raise_irq(1 << (12 + m))
 
     # SCRUBBER
-    def scrub_until(self, t):
-        if self.scrub_next is None:
-            return
-        while self.scrub_next <= t:
-            if any(self.flips[0]) or any(self.flips[1]):
-                self.scrub(self.scrub_next)
-                continue
-            visits = (t - self.scrub_next) // SCRUB_STEP + 1
-            passes = (self.scrub_index + visits) // SCRUB_VISITS - self.scrub_index // SCRUB_VISITS
-            self.counters["SCRUB_PASS"] = min(0xFFFF, self.counters["SCRUB_PASS"] + passes)
-            if visits >= SCRUB_VISITS:
-                self.notes["scrub_worst_gap"] = max(self.notes["scrub_worst_gap"], SCRUB_STEP * SCRUB_VISITS)
-            self.scrub_last = {}  # visits skipped here are evenly spaced, so only gaps around flips are measured
-            self.scrub_index += visits
-            self.scrub_next += SCRUB_STEP * visits
+    def scrub_skip(self, limit):
+        """Visits with no flipped bit anywhere change nothing but SCRUB_PASS."""
+        visits = (limit - self.scrub_next) // SCRUB_STEP + 1
+        passes = (self.scrub_index + visits) // SCRUB_VISITS - self.scrub_index // SCRUB_VISITS
+        self.counters["SCRUB_PASS"] = min(0xFFFF, self.counters["SCRUB_PASS"] + passes)
+        if visits >= SCRUB_VISITS:
+            self.notes["scrub_worst_gap"] = max(self.notes["scrub_worst_gap"], SCRUB_STEP * SCRUB_VISITS)
+        self.scrub_last = {}  # visits skipped here are evenly spaced, so only gaps around flips are measured
+        self.scrub_index += visits
+        self.scrub_next += SCRUB_STEP * visits
 
-    def scrub(self, t):
-        position = self.scrub_index % SCRUB_VISITS
+    def scrub(self, t, index):
+        position = index % SCRUB_VISITS
         bank, word = divmod(position, BANK_WORDS)
         last = self.scrub_last.get((bank, word))
         if last is not None:
             self.notes["scrub_worst_gap"] = max(self.notes["scrub_worst_gap"], t - last)
         self.scrub_last[(bank, word)] = t
-        flips = self.flips[bank][word]
-        if flips:
-            if bin(flips).count("1") == 1:
-                self.flips[bank][word] = 0
-                self.count("SCRUB_FIX")
-                flipped = self.flip_time.pop((bank, word), t)
-                self.notes["flip_to_fix"] = max(self.notes["flip_to_fix"], t - flipped)
-            else:
-                self.raise_irq(IRQ_WERR)
-                if not self.werr_info & 1:
-                    self.werr_info = 1 | (bank << 1) | (word << 8)
+        flipped = bin(self.flips[bank][word]).count("1")
+        if flipped:
+            self.bank_event(t + 2, WRITEBACK, ("writeback", bank, word, flipped))
         if position == SCRUB_VISITS - 1:
-            self.count("SCRUB_PASS")
-        self.scrub_index += 1
-        self.scrub_next += SCRUB_STEP
+            self.bank_event(t + 3, WRITEBACK, ("pass",))
+
+    def writeback(self, t, bank, word, flipped):
+        if flipped >= 2:
+            self.raise_irq(IRQ_WERR)
+            if not self.werr_info & 1:
+                self.werr_info = 1 | (bank << 1) | (word << 8)
+            return
+        if self.apb_bank_write.get((bank, word), t - 3) >= t - 2:
+            return
+        self.flips[bank][word] = 0
+        self.count("SCRUB_FIX")
+        flipped_at = self.flip_time.pop((bank, word), t)
+        self.notes["flip_to_fix"] = max(self.notes["flip_to_fix"], t - flipped_at)
 
     # REGISTERS
     def stalls(self, addr):
@@ -920,7 +1029,7 @@ class Model:
         return self.running and self.crossing < self.busy_until
 
     def access(self, t, addr, write, data):
-        """One APB access at its completing cycle; returns (read data, error)."""
+        """One APB access, a write in its completing cycle and a read in its setup cycle; returns (read data, error)."""
         addr &= 0xFFC
         if addr < 0x100:
             return self.global_access(t, addr, write, data)
@@ -941,6 +1050,7 @@ class Model:
             return self.bank_read(shadow, word), 0
         self.banks[shadow][word] = data
         self.flips[shadow][word] = 0
+        self.apb_bank_write[(shadow, word)] = t
         self.flip_time.pop((shadow, word), None)
         self.bank_version[shadow] += 1
         return 0, 0
@@ -1051,7 +1161,7 @@ class Model:
         self.upsets = 0
 
     # APB MASTER
-    def apb_cycle(self, t):
+    def apb_cycle(self, t, ready):
         if self.apb_current is None:
             if self.apb_next >= len(self.apb_ops) or t < self.apb_free:
                 return
@@ -1060,14 +1170,23 @@ class Model:
                 return
             self.apb_current = op
             op["setup"] = t
+
+            # A read is sampled in its setup cycle, so a change in its access
+            # cycle (the first strobe, a boundary) is not seen.
+            if not op["write"]:
+                self.check_loose(t, op)
+                op["rdata"], op["err"] = self.access(t, op["addr"], False, 0)
             return
         op = self.apb_current
-        if op["write"] and self.stalls(op["addr"] & 0xFFC):
-            op["stalled"] = True
+        if not ready:
             return
-        self.check_loose(t, op)
-        rdata, err = self.access(t, op["addr"], op["write"], op["data"])
-        op["rdata"], op["err"], op["done"] = rdata, err, t
+        if op["write"]:
+            if self.stalls(op["addr"] & 0xFFC):
+                op["stalled"] = True
+                return
+            self.check_loose(t, op)
+            op["rdata"], op["err"] = self.access(t, op["addr"], True, op["data"])
+        op["done"] = t
         self.apb_current = None
         self.apb_next += 1
         self.apb_free = t + 1
@@ -1080,14 +1199,14 @@ class Model:
         self.apb_ops = []
         self.irq_checks = {}
         self.sums = []
-        strobe_off, strobe_extra, reset_cycles = set(), set(), set()
+        strobe_off, strobe_extra, reset_cycles, bcr_pins = set(), set(), set(), []
         last = 0
         for command in commands:
             kind = command[0]
             if kind == "Q":
                 last = command[1]
             elif kind == "N":
-                strobe_off.add(CYCLES * command[1])
+                strobe_off.add(CYCLES * command[1] - 1)
             elif kind == "S":
                 strobe_extra.add(CYCLES * command[1] + command[2])
             elif kind == "X":
@@ -1119,31 +1238,48 @@ class Model:
                                      "addr": command[3], "data": command[4] if write else 0,
                                      "mask": 0 if write else (command[4] if len(command) > 4 else 0xFFFFFFFF),
                                      "index": len(self.apb_ops), "stalled": False})
-            elif kind in ("B", "U", "V"):
+            elif kind == "B":
+                bcr_pins.append(CYCLES * command[1] + command[2])
+            elif kind in ("U", "V"):
                 self.events.setdefault(CYCLES * command[1] + command[2], []).append(command)
             elif kind == "I":
                 self.irq_checks[command[1]] = None
             elif kind == "C":
                 self.sums.append([command[1], None])
+
+        # STROBE AND BCR SAMPLING
+        # Both pins pass through one input register that reset clears, so a pin
+        # acts one cycle later and never when it is high in a reset cycle.
+        def strobe_pin(t):
+            if t in strobe_extra:
+                return True
+            return t >= -1 and t % CYCLES == CYCLES - 1 and t not in strobe_off
+        for t in bcr_pins:
+            if t not in reset_cycles:
+                self.events.setdefault(t + 1, []).append(("B",))
+        sampled = {t + 1 for t in strobe_extra}
+
         self.apb_next = 0
         self.apb_current = None
         self.apb_free = -RESET_LEAD
         self.flip_time = {}
         self.upsets = 0
         self.in_reset = False
-        self.scrub_next = -RESET_LEAD + SCRUB_STEP - 1
-        self.observed = {}
+        self.scrub_next = -RESET_LEAD
+        self.boundaries = []
+        self.irq_level = 0
         sum_requests = {}
         for entry in self.sums:
             sum_requests[max(entry[0])] = entry
 
-        times = sorted(set(self.events) | strobe_extra | reset_cycles | {t + 1 for t in reset_cycles})
+        irq_cycles = {CYCLES * k - 1 for k in self.irq_checks}
+        times = sorted(set(self.events) | sampled | irq_cycles | reset_cycles | {t + 1 for t in reset_cycles})
         pointer = 0
         t = -RESET_LEAD
         stop = CYCLES * (last + 1)
         while t < stop:
-            self.cycle(t, t in reset_cycles, t >= 0 and ((t % CYCLES == 0 and t not in strobe_off) or t in strobe_extra),
-                       sum_requests)
+            strobe = strobe_pin(t - 1) and t - 1 not in reset_cycles
+            self.cycle(t, t in reset_cycles, t - 1 in reset_cycles, strobe, sum_requests)
 
             # next cycle with something to do
             while pointer < len(times) and times[pointer] <= t:
@@ -1161,7 +1297,7 @@ class Model:
             if self.running:
                 self.phase += step - t - 1
             t = step
-        self.scrub_until(stop)
+        self.bank_until(stop)
         if self.apb_next < len(self.apb_ops):
             raise ValueError("APB operation %d did not finish before the end of the case" % self.apb_next)
         return self.expectation(last)
@@ -1170,28 +1306,43 @@ class Model:
         raise ValueError("two words on link %d at cycle %d (crossing %d phase %d): %s and %s" % (
             m, t, t // CYCLES, t % CYCLES, self.link_busy[(t, m)][:5], command[:5]))
 
-    def cycle(self, t, reset, strobe, sum_requests):
+    def cycle(self, t, reset, after_reset, strobe, sum_requests):
+        """One clock cycle. after_reset is set when i_rst_n was low in the cycle before."""
         self.now = t
-        if reset:
-            self.reset_state()
-            self.upsets = 0
-            self.in_reset = True
-            if t % CYCLES == 0 and t >= 0:
-                self.observed[t // CYCLES] = ("Z", "reset")
+        if (t + 1) % CYCLES == 0 and (t + 1) // CYCLES in self.irq_checks:
+            self.irq_checks[(t + 1) // CYCLES] = self.irq_level  # o_irq is registered
+
+        # HELD IN RESET
+        if reset and after_reset:
+            self.apb_cycle(t, False)
+            if t >= 0 and t % CYCLES == 0:
+                self.boundaries.append((t, "stopped", None))
             return
-        if self.in_reset:
+        if after_reset:
             self.in_reset = False
-            self.scrub_next = t + SCRUB_STEP - 1
+            self.scrub_next = t
             self.scrub_index = 0
-        self.scrub_until(t)
+
+        # WEIGHT BANK
+        # A bit flipped in this cycle is seen by the reads of this cycle, and
+        # writes at its end come after them.
+        self.bank_until(t - 1)
+        for item in self.events.get(t, ()):
+            if item[0] == "V":
+                bank, word, bit = item[3], item[4], item[5]
+                self.flips[bank][word] ^= 1 << bit
+                self.flip_time.setdefault((bank, word), t)
+        self.bank_until(t, READ)
+
         event = self.timer_cycle(t, strobe)
         if event == "relock":
             self.flush()
+            self.drop_records(t)
         if event:
             self.boundary(t)
-        if t >= 0 and t % CYCLES == 0:
+        if t >= 0:
             self.observe(t, event)
-        self.apb_cycle(t)
+        self.apb_cycle(t, not after_reset)
         for item in self.events.get(t, ()):
             kind = item[0]
             if kind == "word":
@@ -1202,25 +1353,28 @@ class Model:
             elif kind == "U":
                 self.upsets += 1
                 self.raise_irq(IRQ_SEU)
-            elif kind == "V":
-                bank, word, bit = item[3], item[4], item[5]
-                self.flips[bank][word] ^= 1 << bit
-                self.flip_time.setdefault((bank, word), t)
-        if t >= 0 and t % CYCLES == 0 and t // CYCLES in self.irq_checks:
-            self.irq_checks[t // CYCLES] = int(bool(self.irq_status & self.irq_enable))
+        self.irq_level = int(bool(self.irq_status & self.irq_enable))
         if self.apb_next and self.apb_next - 1 in sum_requests and sum_requests[self.apb_next - 1][1] is None:
             sum_requests[self.apb_next - 1][1] = min(self.upsets, 4 * 0xFFFF)
 
+        # FIRST CYCLE WITH i_rst_n LOW
+        # Outputs and the APB response still come from the state before, and
+        # the edge that ends this cycle clears everything.
+        if reset:
+            self.reset_state()
+            self.upsets = 0
+            self.in_reset = True
+            self.irq_level = 0
+
     def observe(self, t, event):
-        k = t // CYCLES
         if event == "boundary" and self.crossing >= 1:
-            self.observed[k] = ("L", self.lanes.get(self.crossing))
+            self.boundaries.append((t, "L", self.lanes.get(self.crossing)))
         elif event == "relock":
-            self.observed[k] = ("D", "relock at this cycle")
-        elif event == "start" or not self.running:
-            self.observed[k] = ("Z", "timer stopped" if event is None else "first strobe")
-        else:
-            self.observed[k] = ("D", "crossing boundary is not at phase 0 after a relock")
+            self.boundaries.append((t, "R", None))
+        elif event == "start":
+            self.boundaries.append((t, "Z", None))
+        elif not self.running and t % CYCLES == 0:
+            self.boundaries.append((t, "stopped", None))
 
     # EXPECTATION
     def resolve_jobs(self):
@@ -1249,36 +1403,54 @@ class Model:
                 words[i] = topn_words(entries, count)
         return words
 
+    def expect_lanes(self, lines, k, shown, lane_phase, latents):
+        phase, kind, content = shown
+        if phase != lane_phase:
+            lines.append("G %d %d" % (k, phase))
+        if kind == "Z":
+            lines.append("Z %d" % k)
+            return phase
+        words = [latents[w[1]][w[2]] if isinstance(w, tuple) else w for w in content["words"]]
+        lines.append("L %d %s" % (k, " ".join("%08x" % w for w in words)))
+        if content["fixed"]:
+            lines.append("K %d %d" % (k, content["fixed"]))
+            self.notes["fixed_checked"] += content["fixed"]
+        if content["over"]:
+            if self.flooding is None:
+                lines.append("O %d" % k)
+            else:
+                lines.append("O %d %d" % (k, self.flooding))
+                self.notes["other_truncations"] += sum(
+                    words[0] >> (12 - 6 * m) & 1 for m in range(self.n_modules) if m != self.flooding)
+            self.notes["over_demand"] += 1
+            self.notes["pool_words"] += content["pool"]
+            self.notes["pool_used"] += content["used"]
+        for record in content["records"]:
+            lines.append("T %d %d %03x %d %d %d %d%s" % (
+                k, record.module, record.bx, len(record.entries), record.total, record.age, record.cut,
+                "".join(" %04x" % e for e in record.entries)))
+        return phase
+
     def expectation(self, last):
         latents = self.resolve_jobs()
+        by_crossing = {}
+        for t, kind, content in self.boundaries:
+            by_crossing.setdefault(t // CYCLES, []).append((t % CYCLES, kind, content))
         lines = []
+        lane_phase = 0
         for k in range(last + 1):
-            kind, content = self.observed.get(k, ("Z", "before the first strobe"))
-            if kind == "Z":
-                lines.append("Z %d" % k)
-            elif kind == "D":
-                lines.append("# %s" % content)
-                lines.append("D %d" % k)
-            else:
-                words = [latents[w[1]][w[2]] if isinstance(w, tuple) else w for w in content["words"]]
-                lines.append("L %d %s" % (k, " ".join("%08x" % w for w in words)))
-                if content["fixed"]:
-                    lines.append("K %d %d" % (k, content["fixed"]))
-                    self.notes["fixed_checked"] += content["fixed"]
-                if content["over"]:
-                    if self.flooding is None:
-                        lines.append("O %d" % k)
-                    else:
-                        lines.append("O %d %d" % (k, self.flooding))
-                        self.notes["other_truncations"] += sum(
-                            words[0] >> (12 - 6 * m) & 1 for m in range(self.n_modules) if m != self.flooding)
-                    self.notes["over_demand"] += 1
-                    self.notes["pool_words"] += content["pool"]
-                    self.notes["pool_used"] += content["used"]
-                for record in content["records"]:
-                    lines.append("T %d %d %03x %d %d %d %d%s" % (
-                        k, record.module, record.bx, len(record.entries), record.total, record.age, record.cut,
-                        "".join(" %04x" % e for e in record.entries)))
+            shown = None
+            for phase, kind, content in by_crossing.get(k, ()):
+                if kind == "R":
+                    lines.append("R %d %d" % (k, phase))
+                elif shown is None:
+                    shown = (phase, "Z" if kind == "stopped" else kind, content)
+                elif kind != "Z":
+                    raise ValueError("crossing %d holds two lane boundaries" % k)
+            if shown is None and not any(kind == "R" for _, kind, _ in by_crossing.get(k, ())):
+                raise ValueError("crossing %d holds no lane boundary" % k)
+            if shown is not None:
+                lane_phase = self.expect_lanes(lines, k, shown, lane_phase, latents)
             if k in self.irq_checks:
                 lines.append("I %d %d" % (k, self.irq_checks[k]))
         for op in self.apb_ops:

@@ -22,6 +22,12 @@ module vae_tb
     EXPECT_SKIP
   } expect_kind_e;
 
+  typedef enum byte {
+    LANES_UNCHECKED,
+    LANES_HOLD,
+    LANES_ZERO
+  } lane_mode_e;
+
   typedef struct {
     int bank;
     int word;
@@ -117,13 +123,15 @@ module vae_tb
   bit strobe_at[];  // per cycle from the start of simulation
   bit bcr_at[];
   bit reset_at[];
-  bit reset_in_crossing[];
   int upset_at[longint];
   weight_flip_t flip_at[longint][$];
   bit uses_upset;
   bit uses_weight_flip;
 
   expect_kind_e expect_kind[];
+  int lane_phase_from[int];  // G lines
+  int boundary_of[longint];  // cycle of each L, Z or D boundary to its crossing
+  bit relock_at[longint];  // R lines
   logic [31:0] expect_lane[];
   int expect_irq[];
   logic [31:0] expect_apb_data[int];
@@ -140,6 +148,7 @@ module vae_tb
 
   // RESULTS
   int unsigned crossings_compared;
+  int unsigned relocks_compared;
   int unsigned words_compared;
   int unsigned apb_compared;
   int unsigned records_compared;
@@ -162,7 +171,8 @@ module vae_tb
   bit slot_map_known;
   record_t received[MAX_MODULES];
   logic [N_LANES-1:0][31:0] held_lanes;
-  bit hold_check;
+  logic [N_LANES-1:0][31:0] previous_lanes;
+  lane_mode_e lane_mode;
 
   // MISMATCH REPORTING
   function automatic void mismatch(string text);
@@ -287,31 +297,27 @@ module vae_tb
   endfunction
 
   // STROBE, BCR AND RESET PATTERN
-  // The crossing grid is fixed at nine cycles. After the design relocks,
-  // its phase 0 no longer meets the grid and the case marks those crossings
-  // with D lines.
+  // The design samples the strobe pin, so the strobe of crossing k is driven
+  // in the last cycle of crossing k - 1. The grid stays at nine cycles, and
+  // after a relock the expectation moves the lane boundary with G lines.
   function automatic void build_pattern();
     longint cycles = PREROLL_CYCLES + longint'(last_crossing + 1) * PHASES;
     strobe_at = new[cycles];
     bcr_at = new[cycles];
     reset_at = new[cycles];
-    reset_in_crossing = new[last_crossing + 1];
     for (longint index = 0; index < RESET_CYCLES; index++) reset_at[index] = 1'b1;
-    for (longint index = PREROLL_CYCLES; index < cycles; index += PHASES) strobe_at[index] = 1'b1;
+    for (longint index = PREROLL_CYCLES - 1; index < cycles; index += PHASES) strobe_at[index] = 1'b1;
     foreach (stim_lines[i]) begin
       stim_line_t entry = stim_lines[i];
       longint index;
       if (!(entry.command inside {"S", "N", "X"}) || !cycle_of(entry, index)) continue;
       case (entry.command)
         "S": strobe_at[index] = 1'b1;
-        "N": strobe_at[index] = 1'b0;
+        "N": strobe_at[index-1] = 1'b0;
         default: begin
           int length;
           if (!read_int(entry.tokens[3], "cycles", entry.line, length)) continue;
-          for (longint reset = index; reset < index + length && reset < cycles; reset++) begin
-            reset_at[reset] = 1'b1;
-            if (reset >= PREROLL_CYCLES) reset_in_crossing[(reset-PREROLL_CYCLES)/PHASES] = 1'b1;
-          end
+          for (longint reset = index; reset < index + length && reset < cycles; reset++) reset_at[reset] = 1'b1;
         end
       endcase
     end
@@ -482,6 +488,16 @@ module vae_tb
             tb_error($sformatf("expect line %0d: crossing %0d expected twice", line_number, crossing));
           expect_kind[crossing] = tokens[0] == "Z" ? EXPECT_ZERO : EXPECT_SKIP;
         end
+        "G", "R": begin
+          int phase;
+          if (tokens.size() != 3 || !read_int(tokens[2], "phase", line_number, phase) || phase < 0 ||
+              phase >= int'(PHASES)) begin
+            tb_error($sformatf("expect line %0d: bad %s line", line_number, tokens[0]));
+            continue;
+          end
+          if (tokens[0] == "G") lane_phase_from[crossing] = phase;
+          else relock_at[longint'(crossing) * PHASES + phase] = 1'b1;
+        end
         "I": begin
           int level;
           if (tokens.size() != 3 || !read_int(tokens[2], "level", line_number, level) || level > 1) begin
@@ -582,6 +598,7 @@ module vae_tb
       endcase
     end
     $fclose(file);
+    place_boundaries();
     foreach (flood_module[k]) begin
       if (expect_kind[k] != EXPECT_LANES)
         tb_error($sformatf("O line for crossing %0d, which has no L line", k));
@@ -589,6 +606,26 @@ module vae_tb
     foreach (fixed_expected[k]) begin
       if (expect_kind[k] != EXPECT_LANES)
         tb_error($sformatf("K line for crossing %0d, which has no L line", k));
+    end
+  endfunction
+
+  // Each L, Z or D line starts its mode at the lane phase of its crossing,
+  // and the mode lasts until the next boundary, relock or reset.
+  function automatic void place_boundaries();
+    int phase = 0;
+    for (int k = 0; k <= last_crossing; k++) begin
+      longint index;
+      bit relock = 1'b0;
+      if (lane_phase_from.exists(k)) phase = lane_phase_from[k];
+      for (int p = 0; p < int'(PHASES); p++) if (relock_at.exists(longint'(k) * PHASES + p)) relock = 1'b1;
+      if (expect_kind[k] == EXPECT_NONE) begin
+        if (!relock) tb_error($sformatf("crossing %0d has no expectation", k));
+        continue;
+      end
+      index = longint'(k) * PHASES + phase;
+      if (relock_at.exists(index))
+        tb_error($sformatf("crossing %0d: a lane boundary and a relock in the same cycle", k));
+      boundary_of[index] = k;
     end
   endfunction
 
@@ -668,8 +705,8 @@ module vae_tb
     compare_words(crossing, 0, wanted);
   endfunction
 
-  function automatic void check_zero(int crossing, int phase);
-    if (phase == 0) begin
+  function automatic void check_zero(int crossing, int phase, bit boundary);
+    if (boundary) begin
       crossings_compared++;
       words_compared += N_LANES;
     end
@@ -930,51 +967,68 @@ module vae_tb
     end
   endfunction
 
-  // OUTPUTS IN RESET
-  // The outputs must be quiet in every cycle with i_rst_n low, the first
-  // one included. One mismatch is counted per reset.
+  // OUTPUTS AFTER A RESET EDGE
+  // Every output is registered, so the first cycle with i_rst_n low still
+  // shows the state from before. From the cycle after each reset edge to
+  // the first cycle with i_rst_n high the outputs must be quiet. One
+  // mismatch is counted per reset.
   bit reset_reported;
 
   function automatic void check_reset_outputs(longint index);
-    if (rst_n !== 1'b0) begin
+    if (index == 0 || !reset_at[index-1]) begin
       reset_reported = 1'b0;
       return;
     end
+    lane_mode = LANES_ZERO;
     if (!reset_reported && (pready !== 1'b0 || lane_strobe !== 1'b0 || lane_data !== '0 || irq !== 1'b0)) begin
       reset_reported = 1'b1;
-      mismatch($sformatf("cycle %0d with i_rst_n low: o_pready %0b, o_lane_strobe %0b, o_irq %0b, lanes %0h",
+      mismatch($sformatf("cycle %0d after a reset edge: o_pready %0b, o_lane_strobe %0b, o_irq %0b, lanes %0h",
                          longint'(index) - longint'(PREROLL_CYCLES), pready, lane_strobe, irq, lane_data));
     end
   endfunction
 
   // ONE CYCLE OF CHECKS
-  // A crossing is held for all nine cycles unless a reset falls into it or
-  // the next crossing is skipped, which happens when the design relocks.
   function automatic void check_cycle(longint index);
     int crossing = int'(index / PHASES);
     int phase = int'(index % PHASES);
     if (phase == 0) begin
       update_slot_map(crossing);
-      hold_check = 1'b0;
       if (expect_irq[crossing] >= 0 && irq !== 1'(expect_irq[crossing]))
         mismatch($sformatf("crossing %0d: o_irq %0b, expected %0d", crossing, irq, expect_irq[crossing]));
-      case (expect_kind[crossing])
+    end
+
+    // RELOCK BOUNDARY
+    // The lanes keep the words of the crossing that was cut short for one
+    // more cycle and read zero from then until the next boundary.
+    if (relock_at.exists(index)) begin
+      relocks_compared++;
+      if (lane_strobe !== 1'b0)
+        mismatch($sformatf("relock at crossing %0d phase %0d: lane strobe", crossing, phase));
+      if (lane_data !== previous_lanes)
+        mismatch($sformatf("relock at crossing %0d phase %0d: lane words change", crossing, phase));
+      lane_mode = LANES_ZERO;
+    end else if (boundary_of.exists(index)) begin
+      int k = boundary_of[index];
+      case (expect_kind[k])
         EXPECT_LANES: begin
-          check_lanes(crossing);
-          if (fixed_expected.exists(crossing)) check_fixed(crossing);
-          receive_crossing(crossing);
+          check_lanes(k);
+          if (fixed_expected.exists(k)) check_fixed(k);
+          receive_crossing(k);
           held_lanes = lane_data;
-          hold_check = !reset_in_crossing[crossing] &&
-              (crossing == last_crossing || expect_kind[crossing+1] != EXPECT_SKIP);
+          lane_mode = LANES_HOLD;
         end
-        EXPECT_ZERO: check_zero(crossing, 0);
-        EXPECT_SKIP: ;
-        default: mismatch($sformatf("crossing %0d has no expectation", crossing));
+        EXPECT_ZERO: begin
+          check_zero(k, phase, 1'b1);
+          lane_mode = LANES_ZERO;
+        end
+        default: lane_mode = LANES_UNCHECKED;
       endcase
-    end else if (expect_kind[crossing] == EXPECT_ZERO) begin
-      check_zero(crossing, phase);
-    end else if (hold_check) begin
-      check_hold(crossing, phase);
+    end else begin
+      case (lane_mode)
+        LANES_HOLD: check_hold(crossing, phase);
+        LANES_ZERO: check_zero(crossing, phase, 1'b0);
+        default: ;
+      endcase
     end
     check_apb();
   endfunction
@@ -1037,6 +1091,7 @@ module vae_tb
         passed = 1'b0;
       end
     end
+    if (relocks_compared != 0) $display("NOTE %0d relock boundaries checked", relocks_compared);
     if (records_compared != 0 || records_cut != 0)
       $display("NOTE receiver: %0d records compared, %0d cut by a flagged truncation", records_compared,
                records_cut);
@@ -1103,6 +1158,7 @@ module vae_tb
       @(negedge clk);
       check_reset_outputs(index);
       if (index >= PREROLL_CYCLES) check_cycle(index - PREROLL_CYCLES);
+      previous_lanes = lane_data;
       inject(index);
       if (aborted) break;
     end
