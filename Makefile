@@ -10,10 +10,12 @@ export TMPDIR := /tmp
 
 RTL_F := rtl/vae.f
 LINT_CFG := rtl/lint/waivers.vlt
+FORMAT_FLAGS := rtl/lint/verible_format.flags
+RTL_SV := $(sort $(shell find rtl -name "*.sv"))
 
 ci: lint elab test formal mutants coverage
 
-.PHONY: all ci lint elab test test-unit test-model test-top formal mutants mutants-draw mutants-equiv coverage sweep synth pnr clean
+.PHONY: all ci lint lint-format elab test test-unit test-model test-top formal mutants mutants-draw mutants-equiv coverage sweep synth gate pnr clean
 
 all: ci
 
@@ -23,6 +25,24 @@ all: ci
 lint:
 	verilator --lint-only -Wall --top-module vae_top -GN_MODULES=$(N_MODULES) -GN_LANES=$(N_LANES) $(LINT_CFG) -F $(RTL_F)
 	cd rtl && slang -f vae.f --top vae_top -GN_MODULES=$(N_MODULES) -GN_LANES=$(N_LANES) -Wextra -Wno-useless-cast -Werror
+	$(MAKE) -s lint-format
+
+# verible-verilog-format exits 0 on a parse error or a missing file when --verify is given,
+# so each file is formatted to a scratch file and compared instead.
+lint-format:
+	@test -n "$(RTL_SV)" || { echo "format: no RTL files found"; exit 1; }
+	@status=0; formatted=$$(mktemp); \
+	for file in $(RTL_SV); do \
+	  if ! verible-verilog-format --flagfile=$(FORMAT_FLAGS) --failsafe_success=false $$file > $$formatted; then \
+	    echo "format: verible-verilog-format failed on $$file"; status=1; \
+	  elif ! cmp -s $$formatted $$file; then \
+	    echo "format: $$file differs from verible-verilog-format output"; \
+	    diff -u $$file $$formatted | sed -n '3,12p'; status=1; \
+	  fi; \
+	done; \
+	rm -f $$formatted; \
+	test $$status -eq 0 && echo "format: $(words $(RTL_SV)) files match $(FORMAT_FLAGS)"; \
+	exit $$status
 
 # ELABORATION
 elab:
@@ -30,7 +50,10 @@ elab:
 	BUILD=$(BUILD) N_MODULES=$(N_MODULES) N_LANES=$(N_LANES) yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl
 
 # TESTS
-test: test-model test-unit test-top
+# The unit scripts run beside the top-level cases and use the cores that the 100,000-crossing
+# case leaves idle.
+test: test-model
+	$(MAKE) -j2 -Otarget test-unit test-top
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model dv/sw
@@ -39,9 +62,12 @@ test-unit:
 	$(PYTHON) dv/run_scripts.py unit --build $(BUILD)/unit --jobs $(JOBS)
 
 # The parameter sweep cases run under make sweep, which does not fit the CI time aim.
-# The top-level cases are built with coverage, and make coverage reads what they left.
+# The top-level cases are built with coverage, and make coverage reads what they left. The
+# 100,000-crossing case is the longest job of make ci, so it runs first and in a build without
+# coverage, and the coverage figures do not include it.
 test-top:
-	$(PYTHON) dv/run_tests.py --build $(BUILD)/tb --jobs $(JOBS) --coverage --filter '^(?!sweep_)'
+	$(PYTHON) dv/run_tests.py --build $(BUILD)/tb --jobs $(JOBS) --coverage \
+	  --plain '^fixed_latency_100k$$' --filter '^(?!sweep_)'
 
 # PROOFS
 formal:
@@ -80,9 +106,21 @@ synth:
 	  sta -no_init -exit syn/sta.tcl > $(BUILD)/synth/sta.log
 	$(PYTHON) syn/report.py $(BUILD)/synth
 
+# GATE-LEVEL CHECKS
+# They read the netlist that make synth left, or the one given as GATE_NETLIST.
+GATE_NETLIST ?= $(BUILD)/synth/results/asap7/vae_top/base/1_2_yosys.v
+
+gate:
+	$(PYTHON) dv/gate/run_gate.py --netlist $(GATE_NETLIST) --build $(BUILD)/gate
+
+# One unit at a time, e.g. make pnr UNIT=select
+PNR_FLOW = $(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/pnr
+
 pnr:
-	@echo "make pnr is not built yet, see feature:pnr in doc/known_issues.rst"
-	@exit 1
+	test -n "$(FLOW_HOME)"
+	@test -n "$(UNIT)" || { echo "make pnr needs UNIT: timer_health input conv dense select sched cfg"; exit 1; }
+	$(PNR_FLOW) finish
+	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr $(UNIT)
 
 clean:
 	rm -rf $(BUILD)
