@@ -113,14 +113,18 @@ GATE_NETLIST ?= $(BUILD)/synth/results/asap7/vae_top/base/1_2_yosys.v
 gate:
 	$(PYTHON) dv/gate/run_gate.py --netlist $(GATE_NETLIST) --build $(BUILD)/gate
 
-# One unit at a time, e.g. make pnr UNIT=select
+# One unit at a time, e.g. make pnr UNIT=select. UNIT=gate runs the gate-level checks of the
+# make synth netlist, which belong to the layout sign-off as well.
 PNR_FLOW = $(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/pnr
 
 pnr:
 	test -n "$(FLOW_HOME)"
-	@test -n "$(UNIT)" || { echo "make pnr needs UNIT: timer_health input conv dense select sched cfg"; exit 1; }
-	$(PNR_FLOW) finish
-	$(PYTHON) syn/pnr_report.py $(BUILD)/pnr $(UNIT)
+	@test -n "$(UNIT)" || { echo "make pnr needs UNIT: timer_health input conv dense select sched cfg gate"; exit 1; }
+	if [ "$(UNIT)" = gate ]; then \
+	  $(MAKE) gate; \
+	else \
+	  $(PNR_FLOW) finish && $(PYTHON) syn/pnr_report.py $(BUILD)/pnr $(UNIT); \
+	fi
 
 clean:
 	rm -rf $(BUILD)

@@ -25,3 +25,39 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY = 0.55
+
+# KEPT HIERARCHY
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 100000000
+export SYNTH_KEEP_MODULES = vae_timer$$vae_top.u_timer vae_input$$vae_top.u_input vae_conv$$vae_top.u_conv vae_dense$$vae_top.u_dense vae_select$$vae_top.u_select vae_sched$$vae_top.u_sched vae_cfg$$vae_top.u_cfg vae_health$$vae_top.u_health
+
+# UNIT LAYOUT
+# make pnr sets UNIT and lays that unit out alone, flat, at the smallest legal size where
+# the unit scales with N_MODULES or N_LANES.
+UNIT_TOP_timer_health = vae_timer_health
+UNIT_TOP_input = vae_input
+UNIT_TOP_conv = vae_conv
+UNIT_TOP_dense = vae_dense
+UNIT_TOP_select = vae_select
+UNIT_TOP_sched = vae_sched
+UNIT_TOP_cfg = vae_cfg
+UNIT_FILES_timer_health = $(SYN_DIR)/vae_timer_health.sv
+
+UNIT_PARAMS_input = N_MODULES 1
+UNIT_PARAMS_sched = N_MODULES 1 N_LANES 4
+UNIT_PARAMS_cfg = N_MODULES 1 N_LANES 4
+
+ifneq ($(UNIT),)
+ifeq ($(UNIT_TOP_$(UNIT)),)
+$(error UNIT $(UNIT) is not one of: timer_health input conv dense select sched cfg)
+endif
+export DESIGN_NAME = $(UNIT_TOP_$(UNIT))
+export DESIGN_NICKNAME = $(UNIT)
+export VERILOG_FILES += $(UNIT_FILES_$(UNIT))
+export VERILOG_TOP_PARAMS = $(UNIT_PARAMS_$(UNIT))
+export SYNTH_HIERARCHICAL = 0
+export SYNTH_KEEP_MODULES =
+# The reset is timed like any other input once the flow builds its buffer tree.
+export VAE_TIME_RESET = 1
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_final.tcl
+endif

@@ -27,8 +27,11 @@ set_load 2 [all_outputs]
 
 # RESET
 # The reset is synchronous, but before placement it drives every control flop with no
-# buffer tree, so its delay means nothing yet. It is set false for this pre-placement check
-# and must be timed again once the reset tree is built.
+# buffer tree, so its delay means nothing yet. It is set false for the synthesis check.
+# make pnr sets VAE_TIME_RESET, and the reset is then timed like any input through the
+# tree the flow builds.
 set_input_delay -max $input_max -clock core_clock [get_ports i_rst_n]
 set_input_delay -min $input_min -clock core_clock [get_ports i_rst_n]
-set_false_path -from [get_ports i_rst_n]
+if {![info exists ::env(VAE_TIME_RESET)] || $::env(VAE_TIME_RESET) != 1} {
+  set_false_path -from [get_ports i_rst_n]
+}
