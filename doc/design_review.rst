@@ -129,3 +129,23 @@ Tests named ``top:NAME`` are top-level cases run by ``make test``, ``unit:NAME``
      - low
      - PREADY may not follow the reset pin, so both are stated in the Reset section: the write is lost, and an access set up during reset completes in the second cycle after reset with no effect.
      - ``unit:cfg``
+   * - C1
+     - Two modules flood threshold mode while the strobe moves to a new phase. The relock flush with records queued and being allocated was specified but never run at the top level, so a lost or doubled pool word across the flush would go unseen.
+     - medium
+     - A top-level case now runs it and compares every lane word and each module's ``TRUNC`` count with the model.
+     - ``top:relock_threshold``
+   * - C2
+     - A single-bit error sits in the active bank while the cases read ``WERR_CORR``. The cases masked the value, so a miscount of corrected reads would pass.
+     - low
+     - The specification gives the cycle of every encoder weight read, scrub visit and count, the model computes the count, and the cases compare it.
+     - ``top:tmr_upsets``
+   * - C3
+     - The guarantee, region and word proofs covered two to three crossings from reset, less than one record lifetime.
+     - medium
+     - Invariants over the descriptor queue, the region pointers and the word accounts were added to the harnesses and the RTL, and the proofs were deepened. Induction did not close, so they stay bounded (depths in the proof notes).
+     - ``formal:sched_guarantee``, ``formal:sched_region``, ``formal:sched_words``, ``weakness:bounded-proofs``
+   * - C4
+     - A read of ``STATUS`` set up in the cycle of the first strobe on the pin. The specification did not say in which cycle a read samples, and the timer runs from the next cycle.
+     - low
+     - Every read returns the value held in the cycle of its setup phase.
+     - ``top:first_strobe``

@@ -7,17 +7,29 @@ Test runners read the identifier in the first literal of each item, so a listed 
 Features not yet built
 ----------------------
 
-- ``feature:pnr``: ``make pnr`` (place and route of the block with the OpenROAD flow at both corners, and the gate-level test of the routed netlist from X in Icarus) is not built yet. It is a release step outside the per-landing CI, and this landing is not a release.
+- ``feature:pnr``: ``make pnr UNIT=name`` lays out one unit alone at WC and BC, because the full default design (717,887 cells) is far past what this machine can place and route in one run. Each unit is its own top, at the smallest legal size where it scales with N_MODULES or N_LANES, and the timer and the health counters are laid out side by side through syn/vae_timer_health.sv. Only the timer with health has been laid out so far, and it meets every pass criterion (figures in the README, from ``make pnr UNIT=timer_health``). That run took the timer from before its relock change, which has not been laid out yet. The other units have not been laid out. One layout runs at a time on this shared machine, the timer with health alone took 98 minutes (70 of them in detailed routing), and three units are too large to lay out whole:
 
-- ``target:timing``: ``make synth`` of the full default design (717,887 cells, 92,559 flops, flat synthesis in about 106 minutes) misses 2778 ps at the slow corner by 540.7 ps (TNS -352,274 ps). Every failing path starts at ``i_bx_strobe``, which drives the timer outputs combinationally in the first-strobe and relock cycles (see ``weakness:strobe-path``) and so reaches the allocator scan, the calibration stage and the health counters within the 30% input budget. Flop to flop the worst slack is +110.6 ps, and from every other input +276 ps. Hold at the fast corner is met (+16.7 ps before clock-tree synthesis). No RTL fix round has been made yet. All 279 triplicated registers keep their three copies (11,737 flops per copy).
+  - select (19,995 cells from the synthesis step of ``make pnr UNIT=select``) was started and had not finished routing when these notes were written, so it has no result.
+  - input (36,554 cells at N_MODULES 1) and conv (54,469 cells) were synthesized alone by the synthesis step of ``make pnr`` but not laid out. Input should fit whole. Conv should need about 16 GB, because 60,000 cells take about 18 GB, so it can run whole only while the machine has no other large job.
+  - cfg with the weight banks is 181,623 cells even at N_MODULES 1 and N_LANES 4 (synthesis step of ``make pnr UNIT=cfg``), three times what this machine can route, so the whole unit will not be laid out. Of its 20,456 flops, 12,714 hold the two weight banks of vae_wbank (163 words of 39 bits each). Both banks sit in that one module, so a slice of one bank has no module of its own. The wrapper that would lay such a slice out is not written yet.
+  - sched is 88,330 cells at N_MODULES 1 and N_LANES 4 (synthesis step of ``make pnr UNIT=sched``, run with the committed vae_tbuf.sv because the working copy did not parse at the time). That is past what this machine can route, so sched will need a slice as well, and no wrapper for one is written yet.
+  - dense is 100,025 cells (synthesis step of ``make pnr UNIT=dense``), also past what this machine can route. Its slice would be one latent column with its accumulator, and the wrapper for it is not written yet.
+
+  No unit registers the reset locally, so every flop takes ``i_rst_n`` through the buffer tree that the flow builds. The gate-level test of a routed netlist from X in Icarus is not part of ``make pnr`` and has not been run on the routed timer with health.
+
+- ``target:timing``: ``make synth`` with the units kept as hierarchy misses 2778 ps at the slow corner by 57.6 ps (33 endpoints, TNS -1,119.9 ps). Every failing path runs from the timer phase register (``u_timer/u_phase``) through the phase decode of the scheduler into the allocator scan registers (``u_sched/u_alloc.g_scan[2].u_scan``), about 485 ps in the timer and the rest in the scheduler. The same path had +29.0 ps in the run of the RTL before the strobe and BCR were registered, so the margin moves with the mapping and the path needs its own pipeline stage or a decode from a registered next phase. The inputs now meet their 30% budget with at least +519.5 ps (i_mod_data into the delay lines, +610.5 ps into the aligner CRC), and hold at the fast corner is met (+16.7 ps before clock-tree synthesis). One RTL fix round followed that run. The timer now decides a relock one cycle ahead from its next-state values, so the phase that every unit decodes comes from the phase register through one multiplexer, and the phase, wrong-phase and count compares that made up most of the 485 ps in the timer leave the path. That fix passes the timer unit test and every relock case, but it has not been synthesized, because a kept-hierarchy run takes over two hours on the shared machine, so -57.6 ps stays the measured figure.
+
+Failing tests
+-------------
+
+- ``gate:case_topn``: the ``topn`` case has not been run on the synthesized netlist, because at the measured growth the Verilator build of the testbench around it would take far longer than a working day on this machine. Verilator time grows faster than the cell count on an ASAP7 netlist: one unit of 17,434 cells took 30 to 90 s to convert, one of 68,738 cells took 466 s (half of it in module inlining), and a 378,322-cell netlist of the whole design at N_MODULES 1 and N_LANES 4 (from a plain Yosys run outside the flow) had not finished converting after 70 minutes at 4.1 GB. The full netlist has 727,559 cells. Building the 68,738-cell unit without inlining moved the time into scope linking (567 s), and flattening the cell models into it with Yosys first saved only a third (325 s).
 
 Weaknesses
 ----------
 
-- ``weakness:bounded-proofs``: three of the six proofs (``sched_guarantee``, ``sched_region``, ``sched_words``) are bounded at 16 to 30 cycles, two to three crossings from reset, at reduced sizes. Longer record lifetimes are covered only by the concurrent twins of the same properties in simulation.
+- ``weakness:bounded-proofs``: three of the six proofs are still bounded, at reduced sizes: ``sched_guarantee`` to 45 cycles (five crossings), ``sched_region`` to 27 (three) and ``sched_words`` to 36 (four), each in about four to five minutes of ``make formal``. One record lifetime at the smallest L is 90 cycles, and k-induction with strengthening invariants did not decide a step within 15 minutes for any of them (see Proofs). Longer record lifetimes are covered only by the concurrent twins of the properties and invariants in simulation.
 - ``weakness:sched-model``: the scheduler's unit testbench model was written by the scheduler's designer from the specification, so it is not independent of the RTL's reading. The top-level reference model is independent and agrees with the design on every top-level case.
-- ``weakness:werr-corr``: the top-level cases read ``WERR_CORR`` without comparing its value wherever a single-bit error sits in the active bank, because the count depends on the exact cycle at which the dense stage reads each slice relative to the scrubber.
-- ``weakness:relock-threshold``: the relock case runs encoder modules only. A relock that cuts a crossing short while threshold records are being allocated is specified (the queued records are flushed and counted) but not exercised at the top level.
+- ``weakness:discard-relock-timing``: the specification places a fixed discard of an L decrease anywhere within L_old crossings after X. The model counts each one when its due crossing is allocated, so the count after a relock between X + L_new - 1 and X + L_old - 1 follows that choice and is not a rule of the specification. ``review_t7_discard_relock`` puts its relocks at X and X + 1, where the model expects no count and the design agrees.
 - ``weakness:apb-bound-stopped-timer``: a shadow write that meets a pending swap while the timer is stopped (no strobe yet) stalls until the timer runs, so the 36-cycle access bound holds only while the timer runs.
-- ``weakness:strobe-path``: in the cycle of the first strobe after reset and in a relock cycle, the timer outputs follow ``i_bx_strobe`` combinationally, so the strobe input drives the phase decode of every unit in that cycle.
 - ``weakness:sweep-not-in-ci``: the parameter sweep (lint, elab and one top-level case for each N_MODULES 1 to 3 and N_LANES 4 to 8) takes longer than the CI time aim, so it runs under ``make sweep`` and not in ``make ci``.
+- ``weakness:ci-two-cores``: the stages of ``make ci`` took about 100 CPU minutes in all, measured with ``JOBS=3`` on a busy 8-core machine (top-level cases 28, unit scripts 13, proofs 4 at the depths of the last commit, lint and elab 1, and about 52 for the mutants, which is estimated from the unit scripts that each mutant runs again). The deeper proofs add about ten more. A CI machine with two cores therefore needs 50 to 55 minutes and misses the half-hour aim. On eight cores the longest chain is the generation, build and run of ``top:fixed_latency_100k`` (about 8 minutes), followed by the mutants.

@@ -57,12 +57,18 @@ The ports and registers are specified in [doc/interface.rst](doc/interface.rst),
 ## Running
 
 The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal`, `mutants` and `coverage`.
-`.ci/run` installs the Python packages (numpy, pytest, onnx, onnxruntime) into a virtual environment and runs it. One run took 37 minutes on 8 cores, a little over the half-hour aim, most of it in the 100,000-crossing case under coverage and in the mutants.
-Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, and Python 3.11 must be on PATH.
+`.ci/run` installs the Python packages (numpy, pytest, onnx, onnxruntime) into a virtual environment and runs it.
+One run on a clean clone of commit 0b39b95 with an empty HOME took 25.5 minutes on 8 cores, beside a layout and a sweep on the same machine (104 CPU minutes in all). The later commits of this landing change only the layout scripts and documents.
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices and Bitwuzla, Verible, and Python 3.11 must be on PATH.
+
+The top-level cases share one pool of `JOBS` slots (default `nproc`), and each case starts as soon as its stimulus and its build are ready.
+The 100,000-crossing case (top:fixed_latency_100k) is generated, built and run first, in a build without coverage, while the other cases run with coverage beside it.
+For this reason the coverage figures do not include that case.
+`make test` runs the unit scripts beside the top-level cases, and unit scripts and proofs start longest first.
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the default build |
+| `make lint` | Verilator -Wall and slang on the default build, and a check that every RTL file is unchanged by `verible-verilog-format` with the flags in rtl/lint/verible_format.flags |
 | `make elab` | Yosys reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | model self-tests, unit testbenches and top-level cases against the reference model |
 | `make formal` | SymbiYosys proofs |
@@ -71,6 +77,31 @@ Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices, and Python
 | `make sweep` | lint, elab and a top-level case for every N_MODULES and N_LANES (outside `make ci`, because it does not fit the CI time aim) |
 | `make mutants-equiv` | the eqy proofs of the two mutants recorded as equivalent (outside `make ci`) |
 | `make synth` | synthesis for ASAP7 with the OpenROAD flow and timing at 2778 ps |
+| `make pnr UNIT=name` | place and route of one unit for ASAP7 with the OpenROAD flow at WC and BC, and its table from syn/pnr_report.py (units: timer_health, input, conv, dense, select, sched, cfg) |
+
+### Parameter sweep
+
+`make sweep` was last run on 2026-12-20 with `JOBS=4`, on a copy of the tree whose RTL, testbench and reference model are identical to this landing's.
+Every build passed elab and its case (top:sweep_mM_lL).
+The copy lacked the new Verible flags file, so its lint step failed there, and lint was run again for every pair with `make lint N_MODULES=M N_LANES=L` on the landed tree, where it passed.
+
+| build | lint | elab | case | result |
+|---|---|---|---|---|
+| N_MODULES=1 N_LANES=4 | pass | pass | pass | pass |
+| N_MODULES=1 N_LANES=5 | pass | pass | pass | pass |
+| N_MODULES=1 N_LANES=6 | pass | pass | pass | pass |
+| N_MODULES=1 N_LANES=7 | pass | pass | pass | pass |
+| N_MODULES=1 N_LANES=8 | pass | pass | pass | pass |
+| N_MODULES=2 N_LANES=4 | pass | pass | pass | pass |
+| N_MODULES=2 N_LANES=5 | pass | pass | pass | pass |
+| N_MODULES=2 N_LANES=6 | pass | pass | pass | pass |
+| N_MODULES=2 N_LANES=7 | pass | pass | pass | pass |
+| N_MODULES=2 N_LANES=8 | pass | pass | pass | pass |
+| N_MODULES=3 N_LANES=4 | pass | pass | pass | pass |
+| N_MODULES=3 N_LANES=5 | pass | pass | pass | pass |
+| N_MODULES=3 N_LANES=6 | pass | pass | pass | pass |
+| N_MODULES=3 N_LANES=7 | pass | pass | pass | pass |
+| N_MODULES=3 N_LANES=8 | pass | pass | pass | pass |
 
 ## Measured results
 
@@ -78,19 +109,42 @@ Each figure was measured by the make target in its row on the default build (N_M
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| fixed records leaving at exactly L, over 100,056 crossings with a BCR, a realignment and a link loss | all | 200,004 checked, 0 off | `make test` (top:fixed_latency_100k) |
+| fixed records leaving at exactly L, over 100,064 crossings with a BCR, a realignment and a link loss | all | 200,004 checked, 0 off | `make test` (top:fixed_latency_100k) |
 | lane utilization while demand exceeds the pool, one module flooding | >= 95% | 100.0% over 201 crossings | `make test` (top:thr_flood) |
 | truncations of the other modules under that flood | 0 | 0 | `make test` (top:thr_flood, top:thr_flood_quota) |
 | showers with every integer latent within 1 LSB of the float network (10,000 showers, 8.9% of latents at the rails) | >= 99% | 100.0% | `make test` (dv/model test_shower_accuracy) |
 | float encoder against onnxruntime, worst relative difference | <= 1e-4 | 0 | `make test` (dv/model test_float_matches_onnxruntime) |
 | lane words differing from the model with one upset per crossing and one single-bit weight error per 64 crossings (2,100 upsets, 33 weight errors) | 0 | 0, SEU and SCRUB_FIX counters equal to the injections | `make test` (top:tmr_upsets) |
 | longest time between two scrubs of one weight word | < 256 crossings | 145 crossings (one pass every 1,304 cycles, checked through SCRUB_PASS reads) | `make test` (top:tmr_upsets) |
-| RTL line and branch coverage over the top-level cases | >= 90% | 99.6% of lines, 99.0% of branches (one exclusion with its reason in dv/coverage_exclusions.txt) | `make coverage` |
+| RTL line and branch coverage over the top-level cases (44 cases, top:fixed_latency_100k runs without coverage) | >= 90% | 99.7% of 1,176 lines, 99.0% of 1,126 branches (one exclusion with its reason in dv/coverage_exclusions.txt) | `make coverage` |
 | test plan cover points hit | all | 24 of 24 | `make coverage` |
 | mutants killed | 30, at most 2 waived | 27 killed, 2 proved equivalent with eqy (`make mutants-equiv`), 1 waived with its reason (dv/mutants/mutants.tsv) | `make mutants` |
-| setup slack at 2778 ps, slow corner (717,887 cells, 92,559 flops) | >= 0 | -540.7 ps, all from i_bx_strobe; +110.6 ps flop to flop | `make synth` |
-| triplicated copies kept by synthesis | all | 279 registers, 11,737 flops per copy, none lost | `make synth` |
-| proofs | all pass, depth stated | 6 pass, see doc/formal.rst | `make formal` |
+| setup slack at 2778 ps, slow corner (WC) | >= 0 | -57.6 ps, 33 endpoints (TNS -1,119.9 ps), all from the timer phase register into the allocator scan of u_sched; +519.5 ps from the inputs | `make synth` |
+| hold slack at the fast corner (BC), before clock-tree synthesis | >= 0 | +16.7 ps | `make synth` |
+| triplicated registers that keep their three copies | all | 280 of 280 (11,739 flops per copy) | `make synth` |
+| worst setup and hold slack at 2778 ps, timer with health laid out (5,505 cells from synthesis, 6,237 after layout, 994 um2 at 43.9% utilization) | >= 0 at WC and BC | setup +520.2 ps at WC and +818.5 ps at BC, hold +40.5 ps at WC and +16.2 ps at BC | `make pnr UNIT=timer_health` |
+| unrouted nets and router DRC violations, timer with health | 0 | 0 unrouted, 0 DRC | `make pnr UNIT=timer_health` |
+| units laid out and passing | all seven | 1 (timer with health), the rest not yet run or not finished, see `feature:pnr` under Known issues | `make pnr` |
+| proofs | all pass, depth stated | 6 pass: tmr_voter, bank_swap and sched_slots complete by k-induction, sched_guarantee, sched_region and sched_words bounded at 45, 27 and 36 cycles (see doc/formal.rst and `weakness:bounded-proofs`) | `make formal` |
+
+The `make synth` rows come from a run with the eight units kept as hierarchy (731,406 cells, 94,069 flops, 98,077 um2, 2 h 10 min of Yosys on the shared machine).
+It was run on commit 3a0e8d8 with the uncommitted changes to vae_top, vae_timer, vae_sched, vae_format, vae_apb and vae_health that were present at the time, which include the port register for the strobe and BCR.
+Later RTL edits were not synthesized: the assertions added to vae_alloc, vae_tbuf and vae_cfg, the formatting of vae_pkg, the shared tag pipeline of vae_conv and vae_dense, and the relock decision a cycle ahead in vae_timer, which is the fix for the failing path (see `target:timing` under Known issues).
+
+`make pnr UNIT=timer_health` was last run on 2026-12-20, on the timer before its relock decision moved a cycle ahead, and `make pnr UNIT=gate` (the gate-level checks) on the same day on the netlist of that `make synth` run: the netlist leaves reset from X with every control output known and the lanes at zero in Icarus, and the top-level case on the netlist was not run (`gate:case_topn` under Known issues).
+The other units have not been laid out (`feature:pnr`).
+
+| unit | cells | area (um2) | flops | triplicated flops | worst setup slack at WC (ps) |
+|---|---|---|---|---|---|
+| u_timer | 748 | 121.1 | 165 | 165 | +1512.8 |
+| u_input | 66,799 | 9,580.5 | 11,215 | 987 | +519.5 |
+| u_conv | 55,007 | 7,244.0 | 4,625 | 1,005 | +1517.5 |
+| u_dense | 99,259 | 12,868.9 | 7,010 | 1,206 | +1404.2 |
+| u_select | 20,045 | 2,947.6 | 3,332 | 1,365 | +1401.5 |
+| u_sched | 282,464 | 38,155.2 | 40,969 | 21,201 | -57.6 |
+| u_cfg | 202,378 | 26,370.3 | 25,532 | 8,067 | +1068.0 |
+| u_health | 4,684 | 785.9 | 1,215 | 1,215 | +516.2 |
+| top level | 22 | 3.7 | 6 | 6 | +929.4 |
 
 ## Known issues
 
