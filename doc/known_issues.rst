@@ -9,13 +9,13 @@ Features not yet built
 
 - ``feature:pnr``: ``make pnr UNIT=name`` lays out one unit alone at WC and BC, because the full default design (717,887 cells) is far past what this machine can place and route in one run. Each unit is its own top, at the smallest legal size where it scales with N_MODULES or N_LANES, and the timer and the health counters are laid out side by side through syn/vae_timer_health.sv. Only the timer with health has been laid out so far, and it meets every pass criterion (figures in the README, from ``make pnr UNIT=timer_health``). That run took the timer from before its relock change, which has not been laid out yet. The other units have not been laid out. One layout runs at a time on this shared machine, the timer with health alone took 98 minutes (70 of them in detailed routing), and three units are too large to lay out whole:
 
-  - select (19,995 cells from the synthesis step of ``make pnr UNIT=select``) was started and had not finished routing when these notes were written, so it has no result.
+  - select (19,995 cells from the synthesis step of ``make pnr UNIT=select``) was started, and the run stopped in its first detailed-routing pass without finishing, so it has no result.
   - input (36,554 cells at N_MODULES 1) and conv (54,469 cells) were synthesized alone by the synthesis step of ``make pnr`` but not laid out. Input should fit whole. Conv should need about 16 GB, because 60,000 cells take about 18 GB, so it can run whole only while the machine has no other large job.
   - cfg with the weight banks is 181,623 cells even at N_MODULES 1 and N_LANES 4 (synthesis step of ``make pnr UNIT=cfg``), three times what this machine can route, so the whole unit will not be laid out. Of its 20,456 flops, 12,714 hold the two weight banks of vae_wbank (163 words of 39 bits each). Both banks sit in that one module, so a slice of one bank has no module of its own. The wrapper that would lay such a slice out is not written yet.
   - sched is 88,330 cells at N_MODULES 1 and N_LANES 4 (synthesis step of ``make pnr UNIT=sched``, run with the committed vae_tbuf.sv because the working copy did not parse at the time). That is past what this machine can route, so sched will need a slice as well, and no wrapper for one is written yet.
   - dense is 100,025 cells (synthesis step of ``make pnr UNIT=dense``), also past what this machine can route. Its slice would be one latent column with its accumulator, and the wrapper for it is not written yet.
 
-  No unit registers the reset locally, so every flop takes ``i_rst_n`` through the buffer tree that the flow builds. The gate-level test of a routed netlist from X in Icarus is not part of ``make pnr`` and has not been run on the routed timer with health.
+  No unit registers the reset locally, so every flop takes ``i_rst_n`` through the buffer tree that the flow builds. ``make pnr UNIT=gate`` runs the gate-level checks on the netlist of ``make synth``. The reset check from X in Icarus passes on that netlist, and its top-level case was not run (``gate:case_topn``). No routed netlist has been simulated.
 
 - ``target:timing``: ``make synth`` with the units kept as hierarchy misses 2778 ps at the slow corner by 57.6 ps (33 endpoints, TNS -1,119.9 ps). Every failing path runs from the timer phase register (``u_timer/u_phase``) through the phase decode of the scheduler into the allocator scan registers (``u_sched/u_alloc.g_scan[2].u_scan``), about 485 ps in the timer and the rest in the scheduler. The same path had +29.0 ps in the run of the RTL before the strobe and BCR were registered, so the margin moves with the mapping and the path needs its own pipeline stage or a decode from a registered next phase. The inputs now meet their 30% budget with at least +519.5 ps (i_mod_data into the delay lines, +610.5 ps into the aligner CRC), and hold at the fast corner is met (+16.7 ps before clock-tree synthesis). One RTL fix round followed that run. The timer now decides a relock one cycle ahead from its next-state values, so the phase that every unit decodes comes from the phase register through one multiplexer, and the phase, wrong-phase and count compares that made up most of the 485 ps in the timer leave the path. That fix passes the timer unit test and every relock case, but it has not been synthesized, because a kept-hierarchy run takes over two hours on the shared machine, so -57.6 ps stays the measured figure.
 
