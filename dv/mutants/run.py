@@ -109,6 +109,9 @@ def main():
     if args.only:
         selected = [row for row in rows if row["id"] == args.only]
     skipped = [row for row in rows if row["unit"] not in units]
+
+    # The cfg unit script is the longest, so its mutants start first to shorten the run.
+    selected.sort(key=lambda row: row["unit"] != "cfg")
     build_root = pathlib.Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
     results = {}
