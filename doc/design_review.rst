@@ -92,8 +92,8 @@ Tests named ``top:NAME`` are top-level cases run by ``make test``, ``unit:NAME``
    * - T1
      - Software writes ``SWAP_CMD`` after reset but before the first strobe. The swap stays pending until the first boundary, so a shadow write set up two cycles later stalls until the timer runs, and without a strobe the bus never completes.
      - high
-     - None yet. The stall is correct while a swap can still be checked at a boundary, and applying a swap while the timer is stopped needs a specification change of its own. Listed as ``weakness:apb-bound-stopped-timer``.
-     - ``weakness:apb-bound-stopped-timer``
+     - While the timer is stopped every cycle counts as a boundary for the swap rules (pending, busy, output-active switch and bank-write hold), and nothing else changes. Unless a strobe comes first, a swap written then is applied 3 cycles after its access cycle, when no crossing is in flight. Shadow writes then stall for at most 3 cycles, and the access bound holds with or without a running timer.
+     - ``unit:cfg`` (swaps while stopped, a first strobe 1 to 5 cycles after the access cycle, the bank-write hold in stopped cycles), ``formal:bank_swap``, ``top:review_t1_swap_stopped``
    * - T2
      - A reset in mid-traffic with an enabled interrupt bit set. The rule that ``o_irq`` shows the status of the cycle before gives 1 in the cycle after the first reset edge, while the Reset section says 0.
      - medium

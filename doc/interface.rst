@@ -395,6 +395,19 @@ Software writes the shadow settings and the shadow weight bank, then writes ``SW
 - A ``SWAP_CMD`` write while a swap is pending or busy returns PSLVERR and is ignored. A ``SWAP_CMD`` write of 0 does nothing.
 - While a swap is pending, writes to the shadow settings and the shadow bank stall (PREADY low). After a bank swap, shadow-bank writes also stall until the boundary of X + 2.
 
+While the timer is stopped, from reset until the first boundary, every cycle counts as a boundary in these rules, and nothing else changes.
+X + k is then the k-th boundary after X under the same rule, for the busy count, the output-active switch (boundary X + L_new - 1) and the bank-write hold.
+When the timer is still stopped 3 cycles after the access cycle a, the swap is applied in cycle a + 3, where no crossing is in flight, so crossing 0 and every later crossing see one bank and one set of settings.
+The aligners, which run while the timer is stopped, use the new link counts from X on.
+When no strobe is on the pin in cycles a + 1 to a + 3, shadow-settings writes complete by cycle a + 4 and shadow-bank writes after a bank swap by cycle a + 5, so no shadow write stalls for more than 3 cycles.
+The access bound under Registers therefore holds whether or not the timer runs.
+
+A first strobe within the lead moves X to the first boundary at least 3 cycles after a, whether a stopped cycle or a phase 0.
+A strobe on the pin in cycle a + 1 makes a + 2 the boundary of crossing 0 and X the boundary of crossing 1 (a + 11).
+With the strobe in cycle a + 2, X is the boundary of crossing 0 (a + 3).
+With the strobe in cycle a + 3, X is the stopped cycle a + 3 and the boundary of crossing 0 (a + 4) is X + 1.
+Busy and the bank-write hold count on through the boundaries of the running timer.
+
 Checks
 ~~~~~~
 

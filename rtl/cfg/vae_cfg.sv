@@ -321,31 +321,31 @@ module vae_cfg
   assign o_seu_global = apb_seu || swap_seu || wbank_seu || |glob_seu;
 
   // ASSERTIONS
-  // Concurrent twins of the bank swap proof.
+  // Concurrent twins of the bank swap proof. A stopped timer makes every cycle a boundary.
   a_bank_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
   ) && o_bank != $past(
       o_bank
-  ) |-> i_run && i_phase == '0);
+  ) |-> !i_run || i_phase == '0);
   a_mod_cfg_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
   ) && o_mod_cfg != $past(
       o_mod_cfg
-  ) |-> i_run && i_phase == '0);
+  ) |-> !i_run || i_phase == '0);
   a_cal_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
   ) && o_cal != $past(
       o_cal
-  ) |-> i_run && i_phase == '0);
+  ) |-> !i_run || i_phase == '0);
   a_glob_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
   ) && o_glob != $past(
       o_glob
-  ) |-> i_run && i_phase == '0);
+  ) |-> !i_run || i_phase == '0);
   a_out_at_boundary :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_rst_n
@@ -353,7 +353,7 @@ module vae_cfg
       o_out_cfg
   ) || o_out_latency != $past(
       o_out_latency
-  )) |-> i_run && i_phase == '0);
+  )) |-> !i_run || i_phase == '0);
   // The first reset cycle may still complete an access, so PREADY is checked from the second.
   // A sequence rather than $past keeps the check off the first simulated edge.
   a_pready_in_reset :

@@ -109,7 +109,9 @@ module vae_swap
   assign check_r = reason_e'(check_q);
 
   // SWITCH DECISIONS
-  assign boundary = i_run && i_phase == '0;
+  // Every cycle of a stopped timer counts as a boundary. No crossing is in flight then, and a
+  // swap written before the first strobe would otherwise hold shadow writes until the timer runs.
+  assign boundary = !i_run || i_phase == '0;
   assign at_swap = state_r.pending && state_r.lead == '0 && boundary;
   assign accept = at_swap && check_r == REASON_NONE;
   assign out_switch = state_r.busy && boundary && state_r.out_wait == LAT_W'(1);

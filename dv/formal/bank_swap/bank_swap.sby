@@ -1,4 +1,4 @@
-# Bank swaps and settings switches happen only at crossing boundaries.
+# Bank swaps and settings switches happen only at crossing boundaries or while the timer is stopped.
 [options]
 mode prove
 depth 8

@@ -1,4 +1,4 @@
-// Bank and input-active settings change only in boundary cycles.
+// Bank and active settings change only in boundary cycles or while the timer is stopped.
 module fv_bank_swap
   import vae_pkg::*;
 #(
@@ -123,7 +123,8 @@ module fv_bank_swap
   end
 
   // PROPERTIES
-  assign boundary = i_run && i_phase == '0;
+  // Every cycle of a stopped timer counts as a boundary for the swap rules.
+  assign boundary = !i_run || i_phase == '0;
   assign checked  = started_r && rst_n_r && i_rst_n;
 
   always_comb begin

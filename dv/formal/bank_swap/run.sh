@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Proves that bank swaps and settings switches happen only at crossing boundaries (k-induction, depth 8).
+# Proves that bank swaps and settings switches happen only at crossing boundaries or while the timer
+# is stopped (k-induction, depth 8).
 set -euo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 build="${BUILD_DIR:-$(dirname "$0")/../../../build/formal}/bank_swap"

@@ -41,6 +41,10 @@ module tb_cfg;
     end
   end
 
+  // A test can put the first strobe into a chosen cycle.
+  longint strobe_cycle = -1;
+  always @(negedge clk) if (cycle == strobe_cycle) timer_start = 1'b1;
+
   // DUT
   logic psel = 1'b0;
   logic penable = 1'b0;
@@ -296,6 +300,9 @@ module tb_cfg;
   crossing_t bank_change_crossing;
   crossing_t cfg_change_crossing;
   crossing_t out_change_crossing;
+  longint bank_change_cycle;
+  longint cfg_change_cycle;
+  longint out_change_cycle;
   int bank_changes = 0;
   int cfg_changes = 0;
   int out_changes = 0;
@@ -312,17 +319,20 @@ module tb_cfg;
       if (bank !== bank_q) begin
         bank_changes++;
         bank_change_crossing = crossing;
-        check(run && phase == '0, "bank changed outside a boundary");
+        bank_change_cycle = cycle;
+        check(!run || phase == '0, "bank changed outside a boundary");
       end
       if (mod_cfg !== mod_cfg_q || glob !== glob_q) begin
         cfg_changes++;
         cfg_change_crossing = crossing;
-        check(run && phase == '0, "input-active settings changed outside a boundary");
+        cfg_change_cycle = cycle;
+        check(!run || phase == '0, "input-active settings changed outside a boundary");
       end
       if (out_latency !== out_latency_q) begin
         out_changes++;
         out_change_crossing = crossing;
-        check(run && phase == '0, "output-active latency changed outside a boundary");
+        out_change_cycle = cycle;
+        check(!run || phase == '0, "output-active latency changed outside a boundary");
       end
     end
     bank_q <= bank;
@@ -353,6 +363,9 @@ module tb_cfg;
     test_scrub_vs_apb();
     test_reset_mid();
     test_reset_access();
+    test_swap_stopped();
+    test_first_strobe();
+    test_bank_hold_stopped();
 
     $display("tb_cfg N_MODULES=%0d N_LANES=%0d: %0d checks, %0d errors", N_MODULES, N_LANES,
              checks, errors);

@@ -747,3 +747,187 @@ task automatic test_reset_access();
     for (int w = 0; w < WORDS; w++)
       check_eq(dut.u_wbank.mem_r[b][w], '0, "weight word after a write in the first reset cycle");
 endtask
+
+// SWAPS WHILE THE TIMER IS STOPPED
+// Every cycle of a stopped timer is a boundary for the swap rules. The expected offsets below are
+// counted from the access cycle a of SWAP_CMD with that rule.
+task automatic reset_stopped();
+  @(negedge clk);
+  psel = 1'b0;
+  penable = 1'b0;
+  pwrite = 1'b0;
+  rst_n = 1'b0;
+  timer_start = 1'b0;
+  strobe_cycle = -1;
+  idle(3);
+  @(negedge clk);
+  rst_n = 1'b1;
+  @(posedge clk);
+endtask
+
+task automatic apb_at(input longint n, input logic write, input logic [11:0] addr,
+                      input logic [31:0] data);
+  while (cycle < n - 1) @(posedge clk);
+  apb(write, addr, data);
+  check_eq(last_setup_cycle, n, $sformatf("setup cycle of the access to 0x%03h", addr));
+endtask
+
+task automatic check_status(input longint a, input longint x, input longint idle_from,
+                            input logic bank_new);
+  logic pending;
+  logic busy;
+  pending = last_setup_cycle > a && last_setup_cycle < x;
+  busy = last_setup_cycle >= x && last_setup_cycle < idle_from;
+  check_eq(last_rdata, {29'd0, last_setup_cycle >= x ? bank_new : 1'b0, busy, pending}, $sformatf(
+           "SWAP_STATUS set up at a + %0d", last_setup_cycle - a));
+endtask
+
+typedef enum int {
+  FOLLOW_STATUS,
+  FOLLOW_SETTINGS,
+  FOLLOW_BANK
+} follow_e;
+
+// One settings and bank swap to L = 6 from a stopped timer. The first strobe is on the pin
+// strobe_delay cycles after a (0 for none). SWAP_CMD is followed by a shadow write or a status read
+// set up in a + 2 + gap, then by status reads until the swap is over.
+task automatic stopped_swap(input int strobe_delay, input follow_e follow, input int gap);
+  // strobe delay: X, first cycle without a bank-write hold, output switch, idle
+  int offsets[6][4] = '{
+      '{3, 5, 8, 9},
+      '{11, 29, 56, 65},
+      '{3, 21, 48, 57},
+      '{3, 13, 40, 49},
+      '{3, 5, 32, 41},
+      '{3, 5, 24, 33}
+  };
+  longint a;
+  longint x;
+  longint hold_end;
+  longint out_switch;
+  longint idle_from;
+  longint n;
+  logic [31:0] preset;
+  logic [31:0] data;
+  int refused;
+  int bank_count;
+  int cfg_count;
+  int out_count;
+  string what;
+
+  what = $sformatf("strobe a + %0d, follow %s, gap %0d", strobe_delay, follow.name(), gap);
+  reset_stopped();
+  write_ok(12'h040, 32'd6);
+  write_ok(page(0, 'h00), mode_reset(0) | 32'h5A00);
+  preset = $urandom;
+  write_ok(12'h404, preset);
+  refused = refused_pulses;
+  bank_count = bank_changes;
+  cfg_count = cfg_changes;
+  out_count = out_changes;
+
+  a = cycle + 3;
+  x = a + offsets[strobe_delay][0];
+  hold_end = a + offsets[strobe_delay][1];
+  out_switch = a + offsets[strobe_delay][2];
+  idle_from = a + offsets[strobe_delay][3];
+  if (strobe_delay > 0) strobe_cycle = a + strobe_delay;
+  apb_at(a - 1, 1'b1, 12'h00C, 32'h3);
+  check(!last_err && last_done_cycle == a, $sformatf("SWAP_CMD access cycle, %s", what));
+
+  case (follow)
+    FOLLOW_STATUS: begin
+      apb_at(a + 2 + gap, 1'b0, 12'h010, '0);
+      check_status(a, x, idle_from, 1'b1);
+    end
+    FOLLOW_SETTINGS: begin
+      // seen by the check, this value would refuse the swap (reason 6)
+      apb_at(a + 2 + gap, 1'b1, page(0, 'h00), 32'h0700_0001);
+      check_eq(last_done_cycle - a, x + 1 - a, $sformatf("settings write done, %s", what));
+    end
+    FOLLOW_BANK: begin
+      data = $urandom;
+      apb_at(a + 2 + gap, 1'b1, 12'h408, data);
+      n = a + 3 + gap > hold_end ? a + 3 + gap : hold_end;
+      check_eq(last_done_cycle - a, n - a, $sformatf("shadow-bank write done, %s", what));
+      check_eq(dut.u_wbank.mem_r[0][2], codeword(data), $sformatf("written to bank 0, %s", what));
+    end
+    default: ;
+  endcase
+  check(!last_err, $sformatf("no PSLVERR, %s", what));
+
+  do begin
+    apb(1'b0, 12'h010, '0);
+    check_status(a, x, idle_from, 1'b1);
+  end while (last_setup_cycle <= idle_from);
+
+  check_eq(32'(refused_pulses), 32'(refused), $sformatf("no refusal, %s", what));
+  check_eq(32'(bank_changes), 32'(bank_count + 1), $sformatf("one bank change, %s", what));
+  check_eq(32'(cfg_changes), 32'(cfg_count + 1), $sformatf("one settings change, %s", what));
+  check_eq(32'(out_changes), 32'(out_count + 1), $sformatf("one output change, %s", what));
+  check_eq(bank_change_cycle - a, x - a, $sformatf("bank switch cycle, %s", what));
+  check_eq(cfg_change_cycle - a, x - a, $sformatf("settings switch cycle, %s", what));
+  check_eq(out_change_cycle - a, out_switch - a, $sformatf("output switch cycle, %s", what));
+  read_expect(12'h060, 32'd6);
+  read_expect(12'h06C, 32'd6);
+  read_expect(page(0, 'h80), mode_reset(0) | 32'h5A00);
+  read_expect(12'h804, preset);
+endtask
+
+task automatic test_swap_stopped();
+  $display("swap while the timer is stopped");
+  for (int gap = 0; gap < 3; gap++) stopped_swap(0, FOLLOW_STATUS, gap);
+  stopped_swap(0, FOLLOW_SETTINGS, 0);
+  write_ok(12'h40C, 32'hCAFE_0003);
+  check_eq(last_waits, 0, "shadow-bank write after the swap");
+  read_expect(12'h40C, 32'hCAFE_0003);
+  stopped_swap(0, FOLLOW_BANK, 0);
+endtask
+
+task automatic test_first_strobe();
+  $display("first strobe after a swap written while stopped");
+  for (int delay = 1; delay <= 5; delay++) begin
+    stopped_swap(delay, FOLLOW_STATUS, 0);
+    stopped_swap(delay, FOLLOW_SETTINGS, 0);
+    stopped_swap(delay, FOLLOW_BANK, 0);
+  end
+endtask
+
+// Bank-only swap, busy for the active L = 8, and shadow-bank writes held until a + 5.
+task automatic test_bank_hold_stopped();
+  longint a;
+  logic [31:0] preset;
+  logic [31:0] data;
+  $display("bank-write hold while the timer is stopped");
+  for (int gap = 0; gap < 3; gap++) begin
+    reset_stopped();
+    preset = $urandom;
+    write_ok(12'h410, preset);
+    a = cycle + 3;
+    apb_at(a - 1, 1'b1, 12'h00C, 32'h2);
+    data = $urandom;
+    apb_at(a + 2 + gap, 1'b1, 12'h414, data);
+    check_eq(last_done_cycle - a, 5, $sformatf("first bank write set up at a + %0d", 2 + gap));
+    check_eq(dut.u_wbank.mem_r[0][5], codeword(data), "first write lands in bank 0");
+    write_ok(12'h418, data ^ 32'hFFFF);
+    check_eq(last_waits, 0, "second shadow-bank write");
+    check_eq(dut.u_wbank.mem_r[0][6], codeword(data ^ 32'hFFFF), "second write lands in bank 0");
+    read_expect(12'h810, preset);
+    do begin
+      apb(1'b0, 12'h010, '0);
+      check_status(a, a + 3, a + 11, 1'b1);
+    end while (last_setup_cycle <= a + 11);
+  end
+
+  // a shadow read set up before X returns the word of its setup cycle
+  reset_stopped();
+  preset = $urandom;
+  write_ok(12'h410, preset);
+  a = cycle + 3;
+  apb_at(a - 1, 1'b1, 12'h00C, 32'h2);
+  apb_at(a + 2, 1'b0, 12'h410, '0);
+  check_eq(last_done_cycle - a, 3, "shadow read across the switch completes in X");
+  check_eq(last_rdata, preset, "shadow read set up before X");
+  read_expect(12'h410, '0);
+  read_expect(12'h810, preset);
+endtask

@@ -48,7 +48,7 @@ Control state is triplicated and the encoder weights sit in SECDED-protected ban
 - Convolution (3x3, stride 2, 4 filters, 144 MACs per cycle) and dense layer (48 to 16, 256 MACs per cycle) time-multiplexed over the modules, with 4-bit latents.
 - Top-N (N 1 to 12) and threshold selection per module, chosen at run time.
 - N_LANES output lanes with a crossing header, fixed slots for encoder and top-N records, and a threshold pool shared by guarantee, deficit round robin and fill, with per-module truncation.
-- Settings and weight-bank swaps only at crossing boundaries, with an over-commit check.
+- Settings and weight-bank swaps only at crossing boundaries, or within 3 cycles while the timer is stopped before the first strobe, with an over-commit check.
 - Triplicated control state with voting and refresh, SECDED weight banks with a scrubber, counters, a latency watchdog and an interrupt.
 - Parameters N_MODULES (1 to 3, default 3) and N_LANES (4 to 8, default 7).
 
