@@ -41,15 +41,36 @@ UNIT_TOP_dense = vae_dense
 UNIT_TOP_select = vae_select
 UNIT_TOP_sched = vae_sched
 UNIT_TOP_cfg = vae_cfg
+
+# Sched, dense and cfg are too large to lay out whole, so their slices below are laid out
+# instead. cfg_wbank is kept for its synthesis count and is itself too large to lay out.
+UNIT_TOP_sched_ring = vae_ring
+UNIT_TOP_sched_tbuf = vae_tbuf
+UNIT_TOP_sched_alloc = vae_alloc
+UNIT_TOP_sched_format = vae_format
+UNIT_TOP_dense_column = vae_dense_slice
+UNIT_TOP_cfg_wbank = vae_wbank
+UNIT_TOP_cfg_apb = vae_apb
+UNIT_TOP_cfg_swap = vae_swap
+UNIT_TOP_cfg_settings = vae_mod_settings
 UNIT_FILES_timer_health = $(SYN_DIR)/vae_timer_health.sv
+UNIT_FILES_dense_column = $(SYN_DIR)/vae_dense_slice.sv
 
 UNIT_PARAMS_input = N_MODULES 1
 UNIT_PARAMS_sched = N_MODULES 1 N_LANES 4
 UNIT_PARAMS_cfg = N_MODULES 1 N_LANES 4
+UNIT_PARAMS_sched_ring = N_MODULES 1
+UNIT_PARAMS_sched_tbuf = N_MODULES 1
+UNIT_PARAMS_sched_alloc = N_MODULES 1 N_LANES 4
+UNIT_PARAMS_sched_format = N_MODULES 1 N_LANES 4
+UNIT_PARAMS_dense_column = COLUMN 0
+UNIT_PARAMS_cfg_apb = N_MODULES 1 N_LANES 4
+UNIT_PARAMS_cfg_swap = N_MODULES 1 N_LANES 4
+UNIT_PARAMS_cfg_settings = MODULE_INDEX 0 N_LANES 4
 
 ifneq ($(UNIT),)
 ifeq ($(UNIT_TOP_$(UNIT)),)
-$(error UNIT $(UNIT) is not one of: timer_health input conv dense select sched cfg)
+$(error UNIT $(UNIT) is not one of: timer_health input conv dense select sched cfg sched_ring sched_tbuf sched_alloc sched_format dense_column cfg_wbank cfg_apb cfg_swap cfg_settings)
 endif
 export DESIGN_NAME = $(UNIT_TOP_$(UNIT))
 export DESIGN_NICKNAME = $(UNIT)

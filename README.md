@@ -77,7 +77,7 @@ For this reason the coverage figures do not include that case.
 | `make sweep` | lint, elab and a top-level case for every N_MODULES and N_LANES (outside `make ci`, because it does not fit the CI time aim) |
 | `make mutants-equiv` | the eqy proofs of the two mutants recorded as equivalent (outside `make ci`) |
 | `make synth` | synthesis for ASAP7 with the OpenROAD flow and timing at 2778 ps |
-| `make pnr UNIT=name` | place and route of one unit for ASAP7 with the OpenROAD flow at WC and BC, and its table from syn/pnr_report.py (units: timer_health, input, conv, dense, select, sched, cfg) |
+| `make pnr UNIT=name` | place and route of one unit for ASAP7 with the OpenROAD flow at WC and BC, and its table from syn/pnr_report.py (units: timer_health, input, conv, dense, select, sched, cfg, and the slices sched_ring, sched_tbuf, sched_alloc, sched_format, dense_column, cfg_apb, cfg_swap, cfg_settings and cfg_wbank) |
 
 ### Parameter sweep
 
@@ -145,6 +145,24 @@ The other units have not been laid out (`feature:pnr`).
 | u_cfg | 202,378 | 26,370.3 | 25,532 | 8,067 | +1068.0 |
 | u_health | 4,684 | 785.9 | 1,215 | 1,215 | +516.2 |
 | top level | 22 | 3.7 | 6 | 6 | +929.4 |
+
+Sched, dense and cfg are too large to lay out whole on this machine, so the whole units will not be laid out, and each is covered by slices instead.
+None of the slices has been laid out yet.
+Their cell and flop counts come from the synthesis step of `make pnr UNIT=name`, which synthesizes the slice alone and flat.
+
+| unit (whole, cells) | slice | top and parameters | cells | flops |
+|---|---|---|---|---|
+| sched (88,330 at N_MODULES 1, N_LANES 4) | sched_ring | vae_ring, N_MODULES 1 | 33,750 | 6,496 |
+| | sched_tbuf | vae_tbuf, N_MODULES 1 | 30,586 | 6,937 |
+| | sched_alloc | vae_alloc, N_MODULES 1, N_LANES 4 | 25,123 | 1,508 |
+| | sched_format | vae_format, N_MODULES 1, N_LANES 4 | 8,039 | 556 |
+| dense (100,025) | dense_column | vae_dense_slice (syn/vae_dense_slice.sv), COLUMN 0, one latent column of vae_dense | 10,545 | 1,820 |
+| cfg (181,623 at N_MODULES 1, N_LANES 4) | cfg_apb | vae_apb, N_MODULES 1, N_LANES 4 | 2,956 | 185 |
+| | cfg_swap | vae_swap, N_MODULES 1, N_LANES 4 | 312 | 63 |
+| | cfg_settings | vae_mod_settings, MODULE_INDEX 0, N_LANES 4 | 8,789 | 2,538 |
+| | cfg_wbank | vae_wbank, both weight banks, too large to lay out | 150,045 | 17,529 |
+
+The weight banks of cfg are not covered by any slice that can be laid out, and sched_alloc fails setup on its own port-to-port paths before layout (both under `feature:pnr`).
 
 ## Known issues
 
