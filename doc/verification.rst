@@ -169,7 +169,8 @@ Some cases also check a property of their own expectation before it is written (
 The model refuses stimulus that the testbench cannot play or whose outcome the specification leaves open:
 
 - two words on one link in the same cycle;
-- a read of ``TRUNC`` or ``FIXED_DISCARD``, a ``CTRL.CLEAR`` write, or an ``IRQ_STATUS`` access that covers a truncation bit, while a count of that counter may still land.
+- a read of ``TRUNC`` or ``FIXED_DISCARD``, a ``CTRL.CLEAR`` write, or an ``IRQ_STATUS`` access that covers a truncation bit, while a count of that counter may still land;
+- an APB access that is still stalled when a reset edge comes.
 
 A drop at the allocation of crossing c may be counted in any cycle of crossing c - 1, and a drop at write in any cycle of the crossing that writes the record.
 The discards of an L decrease at X may be counted up to crossing X + L_old.
@@ -181,9 +182,12 @@ Timing cases
 The model takes ``i_bx_strobe`` and ``i_bcr`` one cycle after the pin and never from a cycle with ``i_rst_n`` low.
 In the first cycle of a reset it runs one ordinary cycle, so an APB access phase there completes with the data from before, and then it clears its state.
 APB setup phases are taken in every cycle, reset cycles included, while an access phase completes only in a cycle that follows a cycle with ``i_rst_n`` high.
+An access set up in a cycle with ``i_rst_n`` low is not decoded, so it completes in the second cycle with ``i_rst_n`` high with zero read data, no PSLVERR and no effect.
 A read takes its data from the state of its setup cycle, so the read that ``first_strobe`` sets up in the cycle of the first strobe on the pin expects ``STATUS`` bit 12 (timer running) low.
 ``o_irq`` is compared with the interrupt state of the cycle before.
-Encoder reads, scrubber steps and the ``WERR_CORR`` and ``WERR_UNCORR`` counts are kept as events at their own cycles, so a flip is seen only by the reads that follow it and every case compares ``WERR_CORR`` in full.
+Encoder reads, scrubber steps and the ``WERR_CORR``, ``WERR_UNCORR`` and ``SCRUB_PASS`` counts are kept as events at their own cycles, so a flip is seen only by the reads that follow it and every case compares ``WERR_CORR`` and ``SCRUB_PASS`` in full.
+A count in cycle n is seen by a read set up in cycle n + 1 or later.
+While the timer is stopped, the model counts every cycle as a boundary for the swap rules (the pending, busy and bank-write hold counts and the output-side switch) and for nothing else.
 
 These cases check the timing rules directly:
 
@@ -199,7 +203,7 @@ These cases check the timing rules directly:
    * - ``bcr_strobe``
      - a BCR one cycle before, in and one cycle after the strobe on the pins
    * - ``apb_after_reset``
-     - setup phases in the first cycle after the initial reset, a mid-traffic reset, a one-cycle reset and two resets one cycle apart, and access phases in the first cycle of a reset
+     - setup phases in the first cycle after the initial reset, a mid-traffic reset, a one-cycle reset and two resets one cycle apart, access phases in the first cycle of a reset, and setup phases in a held reset cycle, in the last and in the first reset cycle and in a one-cycle reset, each followed by reads that show the access had no effect
    * - ``relock_threshold``
      - two threshold modules over demand and one encoder module, with the strobe in phase 3 for three strobes and later in phase 5 for fifteen, so four flushes meet queued records
 
@@ -212,6 +216,8 @@ The ``review_t`` cases check the rules that the review of the timer change settl
 
    * - case
      - stimulus
+   * - ``review_t1_swap_stopped``
+     - four runs, each after a reset, in which both banks are loaded and settings and bank are swapped while the timer is stopped, with a bank write, a settings write or two ``SWAP_STATUS`` reads right after ``SWAP_CMD``. A second swap follows with its access cycle one, two, three or four cycles before the boundary of crossing 0, and stalled writes after it. The first run also reads ``SCRUB_PASS`` in the cycle of its first count and two cycles later.
    * - ``review_t3_swap_relock``
      - three permanent strobe moves, with the ``SWAP_CMD`` access cycle one, two and three cycles before the relock boundary, each swap changing modes and bank words
    * - ``review_t4_bcr_stopped``

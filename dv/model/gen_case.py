@@ -615,7 +615,7 @@ def case_registers(s):
                  G_LATENCY, G_BCR, G_LINK, 0x060, 0x064, 0x068, 0x06C):
         s.read(addr)
     for name in vm.GLOBAL_COUNTERS:
-        s.read(COUNTER[name], 0 if name in ("SEU", "SCRUB_PASS") else FULL)
+        s.read(COUNTER[name], 0 if name == "SEU" else FULL)
     for m in range(3):
         for offset in [0x00, 0x04, 0x80, 0x84, 0x88, 0xF0, 0xF4, 0xF8, 0xFC] + [0x40 + 4 * w for w in range(12)]:
             s.read(page(m, offset), 0 if offset == 0xF0 else FULL)
@@ -959,8 +959,29 @@ def case_apb_after_reset(s):
     s.reset(c, 8, 3)
     reset_reads(s, c + 1, 2)
 
-    end = c + 30
-    resets = [(a, a + 3), (b, b), (c, c + 1)]
+    # SETUP PHASES WITH i_rst_n LOW
+    # An access set up in a reset cycle is not decoded. The testbench holds
+    # it into the first cycle with i_rst_n high, and it completes in the
+    # second with zero data and no effect. The setup phases fall in a held
+    # reset cycle, the last one, the only one of a one-cycle reset and the
+    # first one of a longer reset.
+    d = c + 20
+    held = [(d, 1, 6, 2, (G_LATENCY, 12)), (d + 12, 1, 4, 3, (0x000, None)), (d + 24, 3, 1, 0, (G_BCR, 5)),
+            (d + 36, 2, 5, 0, (0x000, None))]
+    for k, p, length, offset, (addr, data) in held:
+        s.reset(k, p, length)
+        s.cursor = CYCLES * k + p + offset
+        if data is None:
+            s.read(addr)
+        else:
+            s.write(addr, data)
+        s.cursor = CYCLES * k + p + length + 2
+        s.read(addr)
+        s.read(G_LATENCY)
+        s.read(G_BCR)
+
+    end = d + 60
+    resets = [(a, a + 3), (b, b), (c, c + 1)] + [(k, k + 1) for k, _, _, _, _ in held]
     s.stream(x - 5, end - 6, range(s.n_modules), source, skip=quiet_around(resets))
     s.at(end - 3, 2)
     s.read(COUNTER["STROBE_ERR"])
@@ -1416,6 +1437,131 @@ def case_review_t7_discard_relock(s):
     s.require(check)
 
 
+T1_LEADS = ((1, "bank"), (2, "settings"), (3, "status"), (4, "bank"))
+T1_FIRST = {0: mode_word(1), 1: mode_word(2, count=3), 2: mode_word(3, threshold=THRESHOLD)}
+T1_SECOND = {0: mode_word(2, count=2), 1: mode_word(1), 2: mode_word(3, threshold=THRESHOLD)}
+T1_WORD = 100  # bank word written again after the second swap
+
+
+def stopped_setup(s, first_high, order):
+    """Load both banks and two sets of settings while the timer is stopped, swapping to the first; returns the swap."""
+    s.cursor = first_high
+    first, second = vm.pack_weights(**showers.load_weights()), vm.pack_weights(**other_weights(7))
+    s.load_weights(first)
+    for m, word in T1_FIRST.items():
+        s.write(page(m, 0x00), word)
+    s.write(page(2, 0x04), quota_word(2, 4, 1))
+    s.write(G_LATENCY, 10)
+    swap = s.write(SWAP_CMD, 3)
+    access = s.cursor - 1
+
+    # The first access after SWAP_CMD is the one that hung while the timer
+    # was stopped. A settings write stalls until X, and a bank write until
+    # X + 2. The status reads are set up in the cycle after the access cycle
+    # and in X.
+    if order == "status":
+        s.read(SWAP_STATUS)
+        s.read(SWAP_STATUS)
+    if order == "settings":
+        s.write(G_LATENCY, 6)
+    s.write(0x400, second[0])
+    s.cursor = max(s.cursor, access + 6)
+    s.read(SWAP_STATUS)
+    s.read(0x060)
+    s.read(page(1, 0x80))
+    s.read(0x800)
+    s.read(0x800 + 4 * 154)
+    s.read(0x400)
+    for w in range(1, vm.BANK_WORDS):
+        s.write(0x400 + 4 * w, second[w])
+    for m, word in T1_SECOND.items():
+        s.write(page(m, 0x00), word)
+    s.write(page(2, 0x04), quota_word(2, 3, 1))
+    s.write(G_LATENCY, 6)
+    s.read(SWAP_STATUS)
+    s.read(0x06C)
+    s.read(page(1, 0x88))
+    s.read(page(2, 0x84))
+    return swap
+
+
+def case_review_t1_swap_stopped(s):
+    reads = {}
+    swaps = []
+    start = -1
+    first_high = -vm.RESET_LEAD
+    for i, (lead, order) in enumerate(T1_LEADS):
+        # STOPPED TIMER
+        # The first strobe comes after both bank loads. After the initial
+        # reset it comes after the first scrubber pass too, and two reads
+        # of SCRUB_PASS bracket the count of that pass.
+        swaps.append(stopped_setup(s, first_high, order))
+        if i == 0:
+            s.cursor = max(s.cursor, first_high + 4 * (vm.SCRUB_VISITS - 1) + 3)
+            reads["pass"] = [s.read(COUNTER["SCRUB_PASS"]), s.read(COUNTER["SCRUB_PASS"])]
+        k0 = s.cursor // CYCLES + 3
+        for k in range(start + 1, k0):
+            s.command("N", k)
+        s.segments.append((k0, 0))
+
+        # SECOND SWAP
+        # Its access cycle is lead cycles before the boundary of crossing 0,
+        # so X is crossing 1 for a lead of 1 or 2, crossing 0 for 3 and the
+        # stopped cycle before crossing 0 for 4. The shadow writes after it
+        # stall until X and X + 2.
+        swaps.append(swap_cmd_at(s, CYCLES * k0 - lead - 1, 3))
+        s.write(page(0, 0x40), 0x40404040)
+        s.write(0x400 + 4 * T1_WORD, 0xA5A5A5A5)
+        s.read(SWAP_STATUS)
+        s.read(0x060)
+        s.read(page(0, 0x80))
+        s.read(0x400 + 4 * T1_WORD)
+        s.read(0x800 + 4 * T1_WORD)
+        s.read(page(0, 0x40))
+
+        # TRAFFIC AND COUNTERS
+        source = batch_source(s, 64)
+        pattern = threshold_source(s, [row_pattern((2, 1, 0)), 0, row_pattern((1, 0, 1)), 0])
+        s.stream(k0 - 4, k0 + 40, range(3), lambda k, m: pattern(k, m) if m == 2 else source(k, m))
+        s.at(k0 + 46, 2)
+        reads.setdefault("discard", []).append(s.read(COUNTER["FIXED_DISCARD"]))
+        for name in ("WATCHDOG", "STROBE_ERR", "SWAP_REFUSED", "SCRUB_PASS", "WERR_CORR", "WERR_UNCORR"):
+            s.read(COUNTER[name])
+        counter_reads(s, names=("CRC_ERR", "TRUNC", "LOCK_LOSS"), globals_=())
+        s.read(STATUS, STATUS_TIMER)
+        require_bx_match(s)
+
+        # the next run follows a three-cycle reset
+        start = k0 + 54
+        if i + 1 < len(T1_LEADS):
+            s.command("X", start, 1, 3)
+            first_high = CYCLES * start + 4
+    s.command("Q", start)
+
+    def check(model, expect):
+        applied = [(op["done"], op["err"]) for op in model.apb_ops if op["index"] in swaps]
+        landed = list(zip(model.swap_log, model.swap_cycles))
+        wanted = []
+        for j, (done, err) in enumerate(applied):
+            if err:
+                raise ValueError("SWAP_CMD %d returns PSLVERR" % j)
+            lead = T1_LEADS[j // 2][0]
+            if j % 2 == 0 or lead > 3:
+                wanted.append(((None, 0), done + 3))
+            else:
+                crossing = 0 if lead == 3 else 1
+                wanted.append(((crossing, 0), done + lead + CYCLES * crossing))
+        if landed != wanted:
+            raise ValueError("swaps land at %s, not %s" % (landed, wanted))
+        passes = [apb_result(expect, index) for index in reads["pass"]]
+        discards = [apb_result(expect, index) for index in reads["discard"]]
+        if passes != [0, 1] or discards != [2, 2, 0, 0]:
+            raise ValueError("SCRUB_PASS reads %s, FIXED_DISCARD reads %s" % (passes, discards))
+        return "swaps applied in cycles %s, FIXED_DISCARD %s after the second swaps" % (
+            [cycle for _, cycle in landed], discards)
+    s.require(check)
+
+
 def sweep_case(s):
     n, lanes = s.n_modules, s.n_lanes
     encoder = {m: mode_word(1 if 1 + 2 * (m + 1) <= lanes else 0) for m in range(n)}
@@ -1482,6 +1628,7 @@ CASES = {
     "review_t5_trunc_edges": (3, 7, 62, case_review_t5_trunc_edges),
     "review_t6_frame_at_relock": (3, 7, 63, case_review_t6_frame_at_relock),
     "review_t7_discard_relock": (3, 7, 64, case_review_t7_discard_relock),
+    "review_t1_swap_stopped": (3, 7, 65, case_review_t1_swap_stopped),
 }
 for _modules in range(1, 4):
     for _lanes in range(4, 9):

@@ -227,6 +227,116 @@ def test_werr_corr_counts_at_its_cycle():
     assert seen == [0, 1]
 
 
+# SWAPS WHILE THE TIMER IS STOPPED
+SWAP_CMD, SWAP_STATUS, G_LATENCY, A_OUT_LATENCY, SWAP_REFUSED = 0x00C, 0x010, 0x040, 0x06C, 0x09C
+
+
+def at(t, kind, addr, data=None):
+    """An APB command with its setup phase in cycle t."""
+    k, p = divmod(t, vm.CYCLES)
+    return (kind, k, p, addr) if data is None else (kind, k, p, addr, data)
+
+
+def played(commands, first_strobe=20):
+    """Run the model with no strobe before the one that starts crossing first_strobe."""
+    model = vm.Model(3, 7)
+    strobes = [("N", k) for k in range(first_strobe)]
+    model.run(strobes + commands + [("Q", first_strobe + 12)])
+    return model
+
+
+def test_stopped_swap_lands_three_cycles_after_its_access_cycle():
+    # SWAP_CMD set up in cycle 10 has its access cycle in 11, so X is cycle 14 and the shadow write set up
+    # in cycle 12 stalls in 13 and completes in 14, seeing the swap already applied.
+    commands = [at(2, "W", G_LATENCY, 6), at(10, "W", SWAP_CMD, 1), at(12, "W", G_LATENCY, 9),
+                at(15, "R", 0x060), at(17, "R", SWAP_STATUS), at(19, "R", G_LATENCY)]
+    model = played(commands)
+    swap, write, latency, status, shadow = model.apb_ops[1:]
+    assert swap["done"] == 11 and model.swap_cycles == [14] and model.swap_log == [(None, 0)]
+    assert write["stalled"] and write["done"] == 14
+    assert latency["rdata"] == 6 and status["rdata"] & 3 == 2 and shadow["rdata"] == 9
+
+
+def test_stopped_bank_swap_holds_bank_writes_for_two_more_cycles():
+    # The bank write set up right after the swap stalls while it is pending, in X and in X + 1, and lands in
+    # bank 0, which is the shadow bank once the swap has switched the banks. A bank-only swap is busy for
+    # the active L of 8, from cycle 14 to 21.
+    word = 0x400 + 4 * 7
+    commands = [at(2, "W", word, 0x1234), at(10, "W", SWAP_CMD, 2), at(12, "W", word, 0x5678),
+                at(17, "R", SWAP_STATUS), at(19, "R", word + 0x400), at(21, "R", word), at(23, "R", SWAP_STATUS)]
+    model = played(commands)
+    write = model.apb_ops[2]
+    assert write["stalled"] and write["done"] == 16
+    assert [op["rdata"] for op in model.apb_ops[3:]] == [0x6, 0x1234, 0x5678, 0x4]
+
+
+def test_stopped_swap_busy_and_output_switch_count_cycles():
+    # L = 6 from X = 14: the output side switches in cycle 19, the last busy cycle, and a SWAP_CMD in cycle 20
+    # is taken while one in cycle 19 is refused with PSLVERR.
+    def seen(t, addr, kind="R", data=None):
+        model = played([at(2, "W", G_LATENCY, 6), at(10, "W", SWAP_CMD, 1), at(t, kind, addr, data)])
+        op = model.apb_ops[2]
+        return op["err"] if kind == "W" else op["rdata"]
+    assert [seen(t, A_OUT_LATENCY) for t in (18, 19)] == [8, 6]
+    assert [seen(t, SWAP_STATUS) & 2 for t in (19, 20)] == [2, 0]
+    assert [seen(t - 1, SWAP_CMD, "W", 1) for t in (19, 20)] == [1, 0]
+
+
+def test_stopped_swap_refused():
+    # L = 5 fails check 7 in cycle 14, and the refused swap is never busy.
+    model = played([at(2, "W", G_LATENCY, 5), at(10, "W", SWAP_CMD, 1), at(13, "R", SWAP_STATUS),
+                    at(14, "R", SWAP_STATUS), at(16, "R", SWAP_REFUSED)])
+    assert model.swap_log == [(None, 7)] and model.swap_cycles == [14]
+    assert [op["rdata"] for op in model.apb_ops[2:]] == [0x1, 0x78, 1]
+
+
+def test_stopped_swap_keeps_counting_real_boundaries():
+    # X is a stopped cycle three cycles before crossing 0, so with L = 6 the swap is busy over X, two more
+    # stopped cycles and crossings 0 to 2, and crossing 3 finds it idle.
+    start = 9 * 20
+    commands = [at(2, "W", G_LATENCY, 6), at(start - 7, "W", SWAP_CMD, 1),
+                at(start + 9 + 5, "R", A_OUT_LATENCY), at(start + 18 + 5, "R", SWAP_STATUS),
+                at(start + 27 + 1, "R", SWAP_STATUS), at(start + 27 + 3, "R", A_OUT_LATENCY)]
+    model = played(commands)
+    assert model.swap_cycles == [start - 3]
+    assert [op["rdata"] & 0x1F for op in model.apb_ops[2:]] == [8, 2, 0, 6]
+
+
+def test_swap_across_the_first_strobe():
+    # Crossing 0 starts in cycle 180. An access cycle one or two cycles before it lands the swap on
+    # crossing 1, one three cycles before it on crossing 0 and one four cycles before it on cycle 179.
+    landed = []
+    for lead in (1, 2, 3, 4):
+        model = played([at(180 - lead - 1, "W", SWAP_CMD, 3)])
+        landed.append((model.swap_log[0][0], model.swap_cycles[0]))
+    assert landed == [(1, 189), (1, 189), (0, 180), (None, 179)]
+
+
+def test_apb_setup_in_reset_is_not_decoded():
+    # Reset from cycle 29 to 33: a write set up in cycle 30 completes in 35, the second cycle with i_rst_n
+    # high, and changes nothing. So does a read set up in the first cycle of a one-cycle reset.
+    commands = [("X", 3, 2, 5), at(30, "W", G_LATENCY, 12), at(36, "R", G_LATENCY),
+                ("X", 6, 2, 1), at(56, "R", 0x000), at(59, "R", 0x000)]
+    model = vm.Model(3, 7)
+    model.run(commands + [("Q", 8)])
+    write, latency, held, read = model.apb_ops
+    assert (write["done"], write["err"], latency["rdata"]) == (35, 0, 8)
+    assert (held["done"], held["rdata"], read["rdata"]) == (58, 0, 0x56414501)
+
+
+def test_scrub_pass_counts_three_cycles_after_the_visit():
+    # The first pass ends with visit 325 in cycle T + 1300, with T = -9, so its count is in cycle 1294 and a
+    # read set up in 1295 sees it, with the timer stopped and with it running.
+    for first_strobe in (0, 160):
+        values = []
+        for setup in (1294, 1295):
+            model = vm.Model(3, 7)
+            strobes = [("N", k) for k in range(first_strobe)]
+            model.run(strobes + [at(setup, "R", 0x090), ("Q", 150)])
+            values.append(model.apb_ops[0]["rdata"])
+        assert values == [0, 1], (first_strobe, values)
+
+
 def test_small_case_runs():
     import gen_case
     _, model, expect = gen_case.build("enc_latency_6")

@@ -454,6 +454,7 @@ class Model:
                       "scrub_worst_gap": 0, "flip_to_fix": 0, "masked_records": 0, "unmasked_records": 0}
         self.weight_cache = {}
         self.swap_log = []
+        self.swap_cycles = []
         self.jobs = []
         self.job_weights = []
         self.now = -RESET_LEAD
@@ -478,6 +479,7 @@ class Model:
         self.swap_pending = False
         self.swap_min_cycle = 0
         self.swap_bits = 0
+        self.swap_ticks = 0  # boundaries for the swap rules, every cycle while the timer is stopped
         self.busy_until = -1
         self.bank_stall_until = -1
         self.last_refused = 0
@@ -626,18 +628,32 @@ class Model:
     def boundary(self, t):
         c = self.crossing
         self.bx_of[c] = self.bx
+        self.swap_ticks += 1
         if self.swap_pending and t >= self.swap_min_cycle:
-            self.apply_swap(c)
+            self.apply_swap(c, t)
         for module in self.modules:
             module.slots[c % 8] = None
         self.input_crossing(c)
         self.write_record(c - 1)
         self.allocate(c + 1)
 
-    def apply_swap(self, x):
+    def stopped_cycle(self, t):
+        """A cycle with the timer stopped counts as a boundary for the swap rules and for nothing else."""
+        self.swap_ticks += 1
+        if self.swap_pending and t >= self.swap_min_cycle:
+            self.apply_swap(None, t)
+        if self.out_switch and self.out_switch[0] == self.swap_ticks:
+            self.switch_output(None)
+
+    def swap_active(self):
+        return self.swap_pending or self.out_switch is not None or self.busy() or self.bank_stalled()
+
+    def apply_swap(self, x, t):
+        """Swap at boundary X, crossing x, or at a cycle with the timer stopped when x is None."""
         self.swap_pending = False
         code = check_settings(self.shadow, self.n_modules, self.n_lanes)
         self.swap_log.append((x, code))
+        self.swap_cycles.append(t)
         if code:
             self.count("SWAP_REFUSED")
             self.raise_irq(IRQ_SWAP_REFUSED)
@@ -650,7 +666,7 @@ class Model:
             latency_old = self.active.latency
             self.active = self.shadow.copy()
             latency_new = self.active.latency
-            if latency_new < latency_old:
+            if latency_new < latency_old and x is not None:
                 for due in sorted(self.ring):
                     entry = self.ring[due]
                     if entry["crossing"] < x and due >= x + latency_new:
@@ -661,11 +677,11 @@ class Model:
                             self.bank_event(self.now + CYCLES * (due - 1 - x), FINISH, ("discard", records))
                             self.loose_count("FIXED_DISCARD", latency_old + 1)
                         del self.ring[due]
-            self.out_switch = (x + latency_new, self.active.copy())
+            self.out_switch = (self.swap_ticks + latency_new - 1, self.active.copy())
         if self.swap_bits & 2:
             self.active_bank ^= 1
-            self.bank_stall_until = x + 2
-        self.busy_until = x + latency_new
+            self.bank_stall_until = self.swap_ticks + 2
+        self.busy_until = self.swap_ticks + latency_new
 
     # ENCODER READS AND THEIR COUNTS
     def bank_event(self, cycle, order, action):
@@ -832,18 +848,21 @@ class Model:
         while module.queue and module.queue[0].gone():
             module.used -= len(module.queue.pop(0).entries)
 
+    def switch_output(self, d):
+        new = self.out_switch[1]
+        for m, module in enumerate(self.modules):
+            if self.output.module_mode(m) == MODE_THRESHOLD and new.module_mode(m) != MODE_THRESHOLD:
+                for record in module.queue:
+                    if not record.gone():
+                        record.dropped = True
+                        self.flag_truncation(m, d)
+        self.output = new
+        self.out_switch = None
+
     def allocate(self, d):
         n = self.n_modules
-        if self.out_switch and self.out_switch[0] == d:
-            new = self.out_switch[1]
-            for m, module in enumerate(self.modules):
-                if self.output.module_mode(m) == MODE_THRESHOLD and new.module_mode(m) != MODE_THRESHOLD:
-                    for record in module.queue:
-                        if not record.gone():
-                            record.dropped = True
-                            self.flag_truncation(m, d)
-            self.output = new
-            self.out_switch = None
+        if self.out_switch and self.out_switch[0] == self.swap_ticks:
+            self.switch_output(d)
         output = self.output
 
         # DEADLINE DROPS
@@ -970,10 +989,11 @@ class Model:
 
     # SCRUBBER
     def scrub_skip(self, limit):
-        """Visits with no flipped bit anywhere change nothing but SCRUB_PASS."""
+        """Visits with no flipped bit anywhere change nothing but SCRUB_PASS, which counts 3 cycles after the visit."""
         visits = (limit - self.scrub_next) // SCRUB_STEP + 1
-        passes = (self.scrub_index + visits) // SCRUB_VISITS - self.scrub_index // SCRUB_VISITS
-        self.counters["SCRUB_PASS"] = min(0xFFFF, self.counters["SCRUB_PASS"] + passes)
+        last = self.scrub_index + visits - 1
+        for index in range(last - (last + 1) % SCRUB_VISITS, self.scrub_index - 1, -SCRUB_VISITS):
+            self.bank_event(self.scrub_next + SCRUB_STEP * (index - self.scrub_index) + 3, WRITEBACK, ("pass",))
         if visits >= SCRUB_VISITS:
             self.notes["scrub_worst_gap"] = max(self.notes["scrub_worst_gap"], SCRUB_STEP * SCRUB_VISITS)
         self.scrub_last = {}  # visits skipped here are evenly spaced, so only gaps around flips are measured
@@ -1010,7 +1030,7 @@ class Model:
     def stalls(self, addr):
         page = addr & 0xC00
         if page == 0x400:
-            return self.swap_pending or (self.running and self.crossing < self.bank_stall_until)
+            return self.swap_pending or self.bank_stalled()
         if addr in (0x040, 0x044, 0x048):
             return self.swap_pending
         if 0x100 <= addr < 0x400:
@@ -1026,7 +1046,10 @@ class Model:
         return data
 
     def busy(self):
-        return self.running and self.crossing < self.busy_until
+        return self.swap_ticks < self.busy_until
+
+    def bank_stalled(self):
+        return self.swap_ticks < self.bank_stall_until
 
     def access(self, t, addr, write, data):
         """One APB access, a write in its completing cycle and a read in its setup cycle; returns (read data, error)."""
@@ -1161,7 +1184,8 @@ class Model:
         self.upsets = 0
 
     # APB MASTER
-    def apb_cycle(self, t, ready):
+    def apb_cycle(self, t, ready, reset):
+        """One cycle of the APB master; reset is set while i_rst_n is low."""
         if self.apb_current is None:
             if self.apb_next >= len(self.apb_ops) or t < self.apb_free:
                 return
@@ -1171,6 +1195,13 @@ class Model:
             self.apb_current = op
             op["setup"] = t
 
+            # A setup phase with i_rst_n low is not decoded, so the access
+            # returns zero data, no error and has no effect when it completes.
+            op["decoded"] = not reset
+            if not op["decoded"]:
+                op["rdata"], op["err"] = 0, 0
+                return
+
             # A read is sampled in its setup cycle, so a change in its access
             # cycle (the first strobe, a boundary) is not seen.
             if not op["write"]:
@@ -1179,8 +1210,11 @@ class Model:
             return
         op = self.apb_current
         if not ready:
+            if reset and op["decoded"]:
+                raise ValueError("APB operation %d at cycle %d stalls across a reset edge, which the specification "
+                                 "leaves open" % (op["index"], op["setup"]))
             return
-        if op["write"]:
+        if op["write"] and op["decoded"]:
             if self.stalls(op["addr"] & 0xFFC):
                 op["stalled"] = True
                 return
@@ -1287,7 +1321,7 @@ class Model:
             following = [CYCLES * (t // CYCLES + 1)]
             if pointer < len(times):
                 following.append(times[pointer])
-            if self.apb_current is not None or self.in_reset:
+            if self.apb_current is not None or self.in_reset or (not self.running and self.swap_active()):
                 following.append(t + 1)
             elif self.apb_next < len(self.apb_ops):
                 following.append(max(self.apb_ops[self.apb_next]["time"], self.apb_free, t + 1))
@@ -1314,7 +1348,7 @@ class Model:
 
         # HELD IN RESET
         if reset and after_reset:
-            self.apb_cycle(t, False)
+            self.apb_cycle(t, False, True)
             if t >= 0 and t % CYCLES == 0:
                 self.boundaries.append((t, "stopped", None))
             return
@@ -1340,9 +1374,11 @@ class Model:
             self.drop_records(t)
         if event:
             self.boundary(t)
+        elif not self.running:
+            self.stopped_cycle(t)
         if t >= 0:
             self.observe(t, event)
-        self.apb_cycle(t, not after_reset)
+        self.apb_cycle(t, not after_reset, reset)
         for item in self.events.get(t, ()):
             kind = item[0]
             if kind == "word":

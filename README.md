@@ -122,7 +122,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | setup slack at 2778 ps, slow corner (WC) | >= 0 | -57.6 ps, 33 endpoints (TNS -1,119.9 ps), all from the timer phase register into the allocator scan of u_sched; +519.5 ps from the inputs | `make synth` |
 | hold slack at the fast corner (BC), before clock-tree synthesis | >= 0 | +16.7 ps | `make synth` |
 | triplicated registers that keep their three copies | all | 280 of 280 (11,739 flops per copy) | `make synth` |
-| worst setup and hold slack at 2778 ps, timer with health laid out (5,505 cells from synthesis, 6,237 after layout, 994 um2 at 43.9% utilization) | >= 0 at WC and BC | setup +520.2 ps at WC and +818.5 ps at BC, hold +40.5 ps at WC and +16.2 ps at BC | `make pnr UNIT=timer_health` |
+| worst setup and hold slack at 2778 ps, timer with health laid out (5,554 cells from synthesis, 6,266 after layout, 998 um2 at 44.0% utilization) | >= 0 at WC and BC | setup +457.9 ps at WC and +788.2 ps at BC, hold +39.4 ps at WC and +18.8 ps at BC | `make pnr UNIT=timer_health` |
 | unrouted nets and router DRC violations, timer with health | 0 | 0 unrouted, 0 DRC | `make pnr UNIT=timer_health` |
 | units laid out and passing | all seven | 1 (timer with health), the rest not yet run or not finished, see `feature:pnr` under Known issues | `make pnr` |
 | proofs | all pass, depth stated | 6 pass: tmr_voter, bank_swap and sched_slots complete by k-induction, sched_guarantee, sched_region and sched_words bounded at 45, 27 and 36 cycles (see doc/formal.rst and `weakness:bounded-proofs`) | `make formal` |
@@ -131,7 +131,7 @@ The `make synth` rows come from a run with the eight units kept as hierarchy (73
 It was run on commit 3a0e8d8 with the uncommitted changes to vae_top, vae_timer, vae_sched, vae_format, vae_apb and vae_health that were present at the time, which include the port register for the strobe and BCR.
 Later RTL edits were not synthesized: the assertions added to vae_alloc, vae_tbuf and vae_cfg, the formatting of vae_pkg, the shared tag pipeline of vae_conv and vae_dense, and the relock decision a cycle ahead in vae_timer, which is the fix for the failing path (see `target:timing` under Known issues).
 
-`make pnr UNIT=timer_health` was last run on 2026-12-20, on the timer before its relock decision moved a cycle ahead, and `make pnr UNIT=gate` (the gate-level checks) on the same day on the netlist of that `make synth` run: the netlist leaves reset from X with every control output known and the lanes at zero in Icarus, and the top-level case on the netlist was not run (`gate:case_topn` under Known issues).
+`make pnr UNIT=timer_health` was last run on 2026-12-20 on commit d0738cd (35 minutes), and `make pnr UNIT=gate` (the gate-level checks) on the same day on the netlist of that `make synth` run: the netlist leaves reset from X with every control output known and the lanes at zero in Icarus, and the top-level case on the netlist was not run (`gate:case_topn` under Known issues).
 The other units have not been laid out (`feature:pnr`).
 
 | unit | cells | area (um2) | flops | triplicated flops | worst setup slack at WC (ps) |
