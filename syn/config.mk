@@ -81,4 +81,6 @@ export SYNTH_KEEP_MODULES =
 # The reset is timed like any other input once the flow builds its buffer tree.
 export VAE_TIME_RESET = 1
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_final.tcl
+export PRE_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_hold.tcl
 endif
