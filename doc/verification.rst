@@ -285,8 +285,11 @@ The script fails when a tool, a cell model or the netlist is missing, and prints
      - Icarus Verilog
      - reset from X, inputs random during reset
    * - ``gate:case_topn``
-     - Verilator
-     - the ``topn`` top-level case against the reference model
+     - Icarus Verilog
+     - the ``topn`` top-level case against the reference model, every flop started at 0 or 1
+   * - ``gate:case_topn_x``
+     - Icarus Verilog
+     - the same case with every flop started at X
 
 Reset from X
 ~~~~~~~~~~~~
@@ -309,12 +312,26 @@ The simulation runs without delays, so these lines do not affect the result.
 Top-level case
 ~~~~~~~~~~~~~~
 
-The ``topn`` case runs a top-N module beside an encoder module and a threshold module, then widens N from 2 to 12.
-Verilator builds the testbench of ``dv/tb`` with the netlist in place of the RTL, from the file list ``dv/gate/vae_gate.f`` and with the options of ``dv/run_tests.py``.
-The bind files ``vae_tb_upset.sv`` and ``vae_tb_cover.sv`` are left out, because the netlist no longer has ``vae_tmr_reg`` or the internal nets that the cover points read, and the build defines ``VAE_TB_NO_UPSET`` and ``VAE_TB_NO_WEIGHT_FLIP``.
-The script refuses a case with ``U`` or ``V`` commands and a case generated for other parameters than the netlist.
-Verilator is a two-state simulator and the flops start random (``+verilator+rand+reset+2``), so this check covers function only, and unknown values are left to the Icarus checks.
+The ``topn`` case runs a top-N module beside an encoder module and a threshold module, then widens N from 2 to 12, so the encoder, top-N and threshold paths all carry records in the same crossings.
+It is 240 crossings (2,177 cycles), and the longest part is the load of the 163 weight words over APB.
+``dv/gate/vae_gate_case_tb.sv`` plays the ``stim.txt`` of the case and compares against the ``expect.txt`` that ``dv/model/gen_case.py`` writes, with the same timing as the RTL testbench of ``dv/tb``, which Icarus cannot compile because it uses unpacked structures and associative arrays.
+It checks in every cycle:
 
-On the full default netlist (727,559 cells) the Icarus build takes about 2 minutes and 7.5 GB, and each reset run about 3 minutes and 2.6 GB, with the two runs in parallel (``make gate``).
-Both reset runs pass on that netlist, and ``o_prdata`` has unknown bits in every checked cycle while no access is made.
-The Verilator build of the top-level case has not finished on a netlist of this size, which ``gate:case_topn`` in the known issues describes.
+- every lane word and ``o_lane_strobe`` at each lane boundary, the held words between boundaries, zero lanes after a reset or relock, and ``o_irq`` where the case gives a level,
+- every APB result (PRDATA under its mask, PSLVERR, the 36-cycle access bound) and the sums of reads,
+- that ``o_lane_strobe``, ``o_irq`` and ``o_pready`` are 0 or 1 from the end of the initial reset.
+
+The T, K, O and M lines of ``expect.txt`` carry records, slot maps and flood figures that the RTL testbench parses back from the lane words.
+Every lane word is already compared here, so these lines are only checked for their form.
+The script refuses a case with ``U`` or ``V`` commands, which need the bind files of the RTL testbench, and a case generated for other parameters than the netlist.
+We validated the testbench by running it with Verilator around the RTL, where it passes the 37 cases for N_MODULES 3 and N_LANES 7 that have no ``U`` or ``V`` commands, and by changing a lane word, a read value and an interrupt level in ``expect.txt``, each of which it reports.
+
+The case runs on two copies of the netlist.
+For ``gate:case_topn`` ``run_gate.py`` swaps every ``DFFHQx4`` flop for a wrapper from ``dv/gate/vae_gate_powerup.sv``, which keeps the ASAP7 flop model and loads 0 or 1 (drawn from ``--seed``) at the first clock edge, as the RTL testbench starts its flops at random values.
+A sequential cell of another type stops this check, because it would start at X.
+``gate:case_topn_x`` runs the unchanged netlist, where every flop starts at X.
+
+On the full default netlist (731,406 and 738,891 cells in the two netlists run so far) each Icarus build takes about 1.5 minutes and 7.5 GB (8.4 GB with the wrappers), each reset run about 2.5 minutes and 2.7 GB, and the case about 22 to 28 minutes and 3.5 GB, at 1.3 to 1.6 cycles per second on the shared machine (``make gate``, 26 minutes in all).
+The builds run one at a time, and at most two builds or simulations run at once (``--jobs``).
+Both reset runs pass on both netlists, and ``o_prdata`` has unknown bits in every checked cycle while no access is made.
+``gate:case_topn_x`` fails because one bit of the timer's BX register never leaves X in simulation, as its item in the known issues describes.

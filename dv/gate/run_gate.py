@@ -4,10 +4,12 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import random
 import re
 import shutil
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent.parent
@@ -28,13 +30,19 @@ CELL_FILES = [
     "empty.v",
 ]
 
-# The bind files are left out, so no case may inject upsets or weight flips.
-TB_DEFINES = ["+define+VAE_TB_NO_WEIGHT_FLIP", "+define+VAE_TB_NO_UPSET"]
+# The case testbench has no bind files, so no case may inject upsets or weight flips.
 BIND_COMMANDS = ("U", "V")
 
-COMPILE_FLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
-
 PORT = re.compile(r"\b(input|output)\s+(?:wire\s+)?(?:\[(\d+):0\]\s+)?(\w+)\s*;")
+
+# Flops of the copy with start values. A sequential cell without a wrapper in
+# vae_gate_powerup.sv stops the check, because it would start at X.
+FLOP_CELL = "DFFHQx4_ASAP7_75t_R"
+SEQUENTIAL = re.compile(r"^\s*((?:DFF|DHL|DLL|ICG|SDF|ASYNC)\w*_ASAP7_75t_R)\s")
+
+# An Icarus build of the full netlist takes about 8 GB and a simulation about 3 GB, so the builds
+# run one at a time and at most --jobs builds and simulations run at once.
+SLOTS = threading.Semaphore(2)
 
 
 class GateError(RuntimeError):
@@ -76,7 +84,7 @@ def run(command, log, cwd, timeout):
 def peak_memory(log):
     """Largest resident size in GB that GNU time wrote at the end of a log."""
     match = re.findall(r"Maximum resident set size \(kbytes\): (\d+)", pathlib.Path(log).read_text())
-    return f", {int(match[-1]) / 1e6:.1f} GB" if match else ""
+    return f", {int(match[-1]) / 1e6:.1f} GB" if match else ", memory not measured"
 
 
 def timed(command):
@@ -86,16 +94,21 @@ def timed(command):
 
 
 # NETLIST
-def prepare_netlist(netlist, build):
-    """Copy the netlist with its top renamed, and read N_MODULES and N_LANES from its ports."""
+def prepare_netlist(netlist, build, seed):
+    """Copy the netlist twice with its top renamed, once with every flop swapped for a wrapper
+    with a start value drawn from the seed; read N_MODULES and N_LANES from its ports."""
     if not netlist.is_file():
         raise GateError(f"netlist {netlist} not found")
     copy = build / "netlist.v"
+    powerup = build / "netlist_powerup.v"
     header = re.compile(r"^module vae_top\s*\(")
+    draw = random.Random(seed)
     renamed = 0
+    flops = 0
+    other = set()
     widths = {}
     in_top = False
-    with open(netlist) as source, open(copy, "w") as target:
+    with open(netlist) as source, open(copy, "w") as target, open(powerup, "w") as started:
         for line in source:
             if header.match(line):
                 line = header.sub("module vae_gate_netlist(", line)
@@ -108,6 +121,13 @@ def prepare_netlist(netlist, build):
                     for port in PORT.finditer(line):
                         widths[port.group(3)] = int(port.group(2) or 0) + 1
             target.write(line)
+            cell = SEQUENTIAL.match(line)
+            if cell and cell.group(1) == FLOP_CELL:
+                line = line.replace(FLOP_CELL, f"vae_gate_dff_{draw.randint(0, 1)}", 1)
+                flops += 1
+            elif cell:
+                other.add(cell.group(1))
+            started.write(line)
     if renamed != 1:
         raise GateError(f"netlist {netlist} has {renamed} modules named vae_top, expected 1")
     for port in ("i_mod_valid", "o_lane_data"):
@@ -115,105 +135,114 @@ def prepare_netlist(netlist, build):
             raise GateError(f"netlist top has no port {port}")
     if widths["o_lane_data"] % 32:
         raise GateError(f"o_lane_data is {widths['o_lane_data']} bits wide, not a multiple of 32")
-    return copy, widths["i_mod_valid"], widths["o_lane_data"] // 32
+    return {"copy": copy, "powerup": powerup if not other else None, "flops": flops,
+            "other": sorted(other), "modules": widths["i_mod_valid"],
+            "lanes": widths["o_lane_data"] // 32}
+
+
+# ICARUS BUILD
+def icarus_build(top, sources, modules, lanes, out, timeout):
+    """Build one testbench around the netlist; return (vvp file, figures) or raise GateError."""
+    out.mkdir(parents=True, exist_ok=True)
+    need_tool("vvp")
+    command = [need_tool("iverilog"), "-g2012", "-o", out / f"{top}.vvp", "-s", top,
+               f"-P{top}.N_MODULES={modules}", f"-P{top}.N_LANES={lanes}"]
+    command += cell_models() + sources + [GATE / "vae_gate_top.sv", GATE / f"{top}.sv"]
+    with SLOTS:
+        code, seconds = run(timed(command), out / "build.log", out, timeout)
+    if code != 0:
+        reason = "time-out" if code is None else f"exit code {code}"
+        raise GateError(f"Icarus build failed, {reason} ({seconds:.0f} s, log {out / 'build.log'})")
+    figures = f"build {seconds:.0f} s{peak_memory(out / 'build.log')}"
+    print(f"note: Icarus build in {out.name} {figures}", flush=True)
+    return out / f"{top}.vvp", figures
+
+
+def simulate(test_id, command, log, timeout, figures):
+    with SLOTS:
+        code, seconds = run(timed(command), log, log.parent, timeout)
+    return test_id, verdict(log, code, seconds, figures)
 
 
 # RESET FROM X
-def reset_checks(netlist, modules, lanes, build, seed, timeout):
-    results = {}
+def reset_jobs(netlist, build, seed, timeout):
+    """Build the reset testbench; return the runs to start, or the failed results."""
+    ids = ("gate:reset_held", "gate:reset_random")
     out = build / "reset"
-    out.mkdir(parents=True, exist_ok=True)
     try:
-        need_tool("vvp")
-        command = [need_tool("iverilog"), "-g2012", "-o", out / "reset.vvp", "-s", "vae_gate_reset_tb",
-                   f"-Pvae_gate_reset_tb.N_MODULES={modules}", f"-Pvae_gate_reset_tb.N_LANES={lanes}"]
-        command += cell_models()
-        command += [netlist, GATE / "vae_gate_top.sv", GATE / "vae_gate_reset_tb.sv"]
+        vvp, figures = icarus_build("vae_gate_reset_tb", [netlist["copy"]], netlist["modules"],
+                                    netlist["lanes"], out, timeout)
     except GateError as error:
-        return {"gate:reset_held": (False, str(error)), "gate:reset_random": (False, str(error))}
-
-    code, seconds = run(timed(command), out / "build.log", out, timeout)
-    if code != 0:
-        reason = "time-out" if code is None else f"exit code {code}"
-        detail = f"Icarus build failed, {reason} ({seconds:.0f} s, log {out / 'build.log'})"
-        return {"gate:reset_held": (False, detail), "gate:reset_random": (False, detail)}
-    print(f"note: Icarus build {seconds:.0f} s{peak_memory(out / 'build.log')}")
-
-    def simulate(name, extra):
-        log = out / f"{name}.log"
-        command = [shutil.which("vvp"), "-n", out / "reset.vvp", f"+seed={seed}"] + extra
-        code, seconds = run(timed(command), log, out, timeout)
-        return f"gate:reset_{name}", verdict(log, code, seconds)
-
-    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
-        runs = [pool.submit(simulate, "held", []), pool.submit(simulate, "random", ["+random"])]
-        for future in runs:
-            test_id, result = future.result()
-            results[test_id] = result
-    return results
+        return {test_id: (False, str(error)) for test_id in ids}, []
+    command = [shutil.which("vvp"), "-n", vvp, f"+seed={seed}"]
+    return {}, [lambda: simulate(ids[0], command, out / "held.log", timeout, figures),
+                lambda: simulate(ids[1], command + ["+random"], out / "random.log", timeout, figures)]
 
 
-def verdict(log, code, seconds):
+def verdict(log, code, seconds, figures):
     """(passed, detail) from the last PASS: or FAIL: line of a simulation log."""
     if code is None:
-        return False, f"time-out after {seconds:.0f} s (log {log})"
+        return False, f"time-out after {seconds:.0f} s ({figures}, log {log})"
     lines = pathlib.Path(log).read_text(errors="replace").splitlines()
     verdicts = [line for line in lines if re.match(r"^(PASS|FAIL):", line)]
-    detail = f"({seconds:.0f} s{peak_memory(log)}, log {log})"
+    detail = f"({figures}, run {seconds:.0f} s{peak_memory(log)}, log {log})"
     if not verdicts:
         return False, f"no verdict line, exit code {code} {detail}"
     passed = code == 0 and verdicts[-1].startswith("PASS:")
     detail = verdicts[-1].split(":", 1)[1].strip() + " " + detail
     problems = [line for line in lines
-                if line.startswith(("MISMATCH", "ERROR", "%Error", "%Fatal", "TARGET", "NOTE o_prdata"))]
+                if line.startswith(("MISMATCH", "ERROR", "%Error", "%Fatal", "TARGET", "NOTE o_prdata",
+                                    "  expected", "  seen", "  held"))]
     if problems:
-        detail += "\n    " + "\n    ".join(problems[:6])
+        detail += "\n    " + "\n    ".join(problems[:8])
     return passed, detail
 
 
 # ONE TOP-LEVEL CASE
-def case_check(netlist, modules, lanes, name, build, seed, jobs, timeout):
-    test_id = f"gate:case_{name}"
-    out = build / "case"
-    case_dir = out / name
+# The case runs twice: with every flop started at a value drawn from the seed (gate:case_<name>),
+# as the RTL testbench starts them, and with every flop at X (gate:case_<name>_x).
+def case_jobs(netlist, name, build, seed, timeout):
+    """Generate the case and build both testbenches; return the runs to start, or failed results."""
+    variants = {f"gate:case_{name}": ("powerup", netlist["powerup"]),
+                f"gate:case_{name}_x": ("x", netlist["copy"])}
+    case_dir = build / "case" / name
     case_dir.mkdir(parents=True, exist_ok=True)
-    try:
-        verilator = need_tool("verilator")
-        cells = cell_models()
-    except GateError as error:
-        return {test_id: (False, str(error))}
-
     proc = subprocess.run([sys.executable, str(GENERATOR), name, "--out", str(case_dir)], cwd=ROOT,
                           capture_output=True, text=True, check=False)
     (case_dir / "gen.log").write_text(proc.stdout + proc.stderr)
-    if proc.returncode != 0 or not (case_dir / "stim.txt").exists():
-        return {test_id: (False, f"gen_case.py failed (log {case_dir / 'gen.log'})")}
-    for line in (case_dir / "stim.txt").read_text().splitlines():
-        fields = line.split()
-        if fields and fields[0] == "P" and (int(fields[1]), int(fields[2])) != (modules, lanes):
-            return {test_id: (False, f"case is for N_MODULES {fields[1]} N_LANES {fields[2]}, "
-                                     f"the netlist has {modules} and {lanes}")}
-        if fields and fields[0] in BIND_COMMANDS:
-            return {test_id: (False, f"case uses '{fields[0]}', which needs the bind files")}
+    problem = None
+    if proc.returncode != 0 or not (case_dir / "stim.txt").exists() or not (case_dir / "expect.txt").exists():
+        problem = f"gen_case.py failed (log {case_dir / 'gen.log'})"
+    else:
+        for line in (case_dir / "stim.txt").read_text().splitlines():
+            fields = line.split()
+            if fields[:1] == ["P"] and fields[1:] != [str(netlist["modules"]), str(netlist["lanes"])]:
+                problem = (f"case is for N_MODULES and N_LANES {' '.join(fields[1:])}, the netlist has "
+                           f"{netlist['modules']} and {netlist['lanes']}")
+            if fields[:1] and fields[0] in BIND_COMMANDS:
+                problem = f"case uses '{fields[0]}', which needs the bind files"
+    if problem:
+        return {test_id: (False, problem) for test_id in variants}, []
 
-    command = [verilator, "--binary", "--timing", "--assert", "--x-initial", "unique",
-               "--x-assign", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-Wno-SPECIFYIGN",
-               "--timescale", "1ns/100ps", "--top-module", "vae_tb",
-               f"-GN_MODULES={modules}", f"-GN_LANES={lanes}",
-               "--build-jobs", str(jobs), "-MAKEFLAGS", COMPILE_FLAGS,
-               "-Mdir", out / "obj", "-o", "vae_tb"]
-    command += TB_DEFINES + cells + [netlist, "-F", GATE / "vae_gate.f"]
-    code, seconds = run(timed(command), out / "build.log", out, timeout)
-    if code != 0:
-        reason = "time-out" if code is None else f"exit code {code}"
-        return {test_id: (False, f"Verilator build failed, {reason} ({seconds:.0f} s, log {out / 'build.log'})")}
-    print(f"note: Verilator build {seconds:.0f} s{peak_memory(out / 'build.log')}")
-
-    log = case_dir / "sim.log"
-    command = [out / "obj" / "vae_tb", f"+stim={case_dir / 'stim.txt'}", f"+expect={case_dir / 'expect.txt'}",
-               f"+seed={seed}", f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
-    code, seconds = run(timed(command), log, case_dir, timeout)
-    return {test_id: verdict(log, code, seconds)}
+    results = {}
+    runs = []
+    for test_id, (kind, source) in variants.items():
+        if source is None:
+            results[test_id] = (False, f"no start-value wrapper for {', '.join(netlist['other'])}")
+            continue
+        out = build / "case" / kind
+        try:
+            sources = [source] + ([GATE / "vae_gate_powerup.sv"] if kind == "powerup" else [])
+            vvp, figures = icarus_build("vae_gate_case_tb", sources, netlist["modules"], netlist["lanes"],
+                                        out, timeout)
+        except GateError as error:
+            results[test_id] = (False, str(error))
+            continue
+        command = [shutil.which("vvp"), "-n", vvp, f"+stim={case_dir / 'stim.txt'}",
+                   f"+expect={case_dir / 'expect.txt'}", f"+seed={seed}"]
+        runs.append(lambda test_id=test_id, command=command, out=out, figures=figures:
+                    simulate(test_id, command, out / "sim.log", timeout, figures))
+    return results, runs
 
 
 def main():
@@ -223,9 +252,11 @@ def main():
     parser.add_argument("--case", default="topn", help="top-level case run on the netlist")
     parser.add_argument("--checks", default="reset,case", help="comma-separated: reset, case")
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--jobs", type=int, default=3, help="C++ compile jobs of the Verilator build")
-    parser.add_argument("--timeout", type=int, default=4 * 3600, help="seconds per build or run")
+    parser.add_argument("--timeout", type=int, default=3600, help="seconds per build or run")
+    parser.add_argument("--jobs", type=int, default=2, help="builds and simulations at once")
     args = parser.parse_args()
+    global SLOTS
+    SLOTS = threading.Semaphore(max(1, args.jobs))
 
     checks = [check for check in args.checks.split(",") if check]
     unknown = set(checks) - {"reset", "case"}
@@ -236,17 +267,27 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
 
     try:
-        netlist, modules, lanes = prepare_netlist(pathlib.Path(args.netlist).resolve(), build)
+        netlist = prepare_netlist(pathlib.Path(args.netlist).resolve(), build, args.seed)
     except GateError as error:
         return summarize({"gate:netlist": (False, str(error))})
-    print(f"note: netlist {args.netlist}, N_MODULES {modules}, N_LANES {lanes}")
+    print(f"note: netlist {args.netlist}, N_MODULES {netlist['modules']}, N_LANES {netlist['lanes']}, "
+          f"{netlist['flops']} flops given a start value", flush=True)
 
+    # Each simulation starts as soon as its build is done, while the next build runs.
     results = {}
-    if "reset" in checks:
-        results.update(reset_checks(netlist, modules, lanes, build, args.seed, args.timeout))
-    if "case" in checks:
-        results.update(case_check(netlist, modules, lanes, args.case, build, args.seed, args.jobs,
-                                  args.timeout))
+    futures = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
+        if "case" in checks:
+            failed, runs = case_jobs(netlist, args.case, build, args.seed, args.timeout)
+            results.update(failed)
+            futures += [pool.submit(job) for job in runs]
+        if "reset" in checks:
+            failed, runs = reset_jobs(netlist, build, args.seed, args.timeout)
+            results.update(failed)
+            futures += [pool.submit(job) for job in runs]
+        for future in futures:
+            test_id, result = future.result()
+            results[test_id] = result
     return summarize(results)
 
 
