@@ -15,7 +15,7 @@ RTL_SV := $(sort $(shell find rtl -name "*.sv"))
 
 ci: lint elab test formal mutants coverage
 
-.PHONY: all ci lint lint-format elab test test-unit test-model test-top formal mutants mutants-draw mutants-equiv coverage sweep synth gate pnr clean
+.PHONY: all ci lint lint-format elab test test-unit test-model test-top formal formal-deep formal-deep-region formal-deep-words mutants mutants-draw mutants-equiv coverage sweep synth gate pnr clean
 
 all: ci
 
@@ -72,6 +72,13 @@ test-top:
 # PROOFS
 formal:
 	$(PYTHON) dv/run_scripts.py formal --build $(BUILD)/formal --jobs $(JOBS)
+
+# The bounded scheduler proofs to one record lifetime (90 cycles) take far longer than the CI
+# time aim, so they run here and not in make ci.
+formal-deep: formal-deep-region formal-deep-words
+
+formal-deep-region formal-deep-words: formal-deep-%:
+	FORMAL_TASK=deep BUILD_DIR=$(abspath $(BUILD))/formal-deep bash dv/formal/sched_$*/run.sh
 
 # MUTANTS
 mutants-draw:

@@ -205,6 +205,26 @@ module fv_sched_guarantee
     end
   end
 
+  // The scan and the reference demand read the same queue at phase 0, and the
+  // fill leaves either no rest or every module at its limit. These two close
+  // the induction step.
+  always_comb begin
+    if (!first_r && i_rst_n) begin
+      for (int m = 0; m < N_MODULES; m++)
+        assert (u_dut.elig_q[m] == ((demand_r[m] > 9'(POOL_MAX)) ? 4'(POOL_MAX + 1) : 4'(demand_r[m])));
+      if ((phase_r > PHASE_W'(PH_FILL)) && (phase_r <= PHASE_W'(PH_COMMIT)) && (u_dut.rest_q != '0))
+        for (int m = 0; m < N_MODULES; m++) assert (4'(granted[m]) == u_dut.limit_q[m]);
+    end
+  end
+
+  // REACHABILITY
+  always_comb begin
+    if (check) begin
+      cover ((granted_total == pool) && (pool >= 6'd3) && (granted[0] != '0) && (granted[1] != '0));
+      cover ((granted_total == wanted_total) && (granted_total < pool) && (granted[1] != '0));
+    end
+  end
+
   fv_alloc_check #(
       .N_MODULES(N_MODULES)
   ) u_check (

@@ -1,6 +1,12 @@
+[tasks]
+prove
+cover
+
 [options]
-mode bmc
-depth 45
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 8
 
 [engines]
 smtbmc bitwuzla

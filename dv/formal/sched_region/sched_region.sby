@@ -1,6 +1,11 @@
+[tasks]
+bmc
+deep
+
 [options]
 mode bmc
-depth 27
+bmc: depth 27
+deep: depth 90
 
 [engines]
 smtbmc bitwuzla

@@ -78,121 +78,77 @@ module fv_sched_words
   end
 
   // DESIGN
-  logic commit;
-  logic [N_MODULES-1:0][DESCRIPTORS-1:0][RECORD_WORDS_W-1:0] commit_remaining;
-  logic [MOD_W-1:0] read_mod;
-  logic [REGION_W-1:0] read_start;
-  th_desc_t [N_MODULES-1:0][DESCRIPTORS-1:0] desc;
-  logic [N_MODULES-1:0][DESCRIPTORS-1:0][SUM_W-1:0] desc_sum;
-  logic [N_MODULES-1:0][QUEUE_W-1:0] head;
-  logic [N_MODULES-1:0][QUEUE_W-1:0] tail;
-  logic [N_MODULES-1:0] push;
-  logic [N_MODULES-1:0] write_drop;
-  logic [N_MODULES-1:0][POOL_W-1:0] granted;
-  logic [N_MODULES-1:0] truncated;
+  // The fixed-record rings and the formatter are empty stand-ins, so the
+  // scheduler holds only the threshold buffer and the allocator.
   logic [N_MODULES-1:0][DESC_W:0] trunc;
 
-  vae_tbuf #(
-      .N_MODULES(N_MODULES)
-  ) u_tbuf (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_flush           (i_flush),
-      .i_th_tag          (i_th_tag),
-      .i_th_count        (i_th_count),
-      .i_th_entries      ('0),
-      .i_th_sum          ('0),
-      .i_commit          (commit),
-      .i_commit_remaining(commit_remaining),
-      .i_read_mod        (read_mod),
-      .i_read_start      (read_start),
-      .o_read_data       (),
-      .o_desc            (desc),
-      .o_desc_sum        (desc_sum),
-      .o_head            (head),
-      .o_tail            (tail),
-      .o_wp              (),
-      .o_rp              (),
-      .o_push            (push),
-      .o_write_drop      (write_drop),
-      .o_seu             (),
-      .o_seu_global      ()
-  );
-
-  vae_alloc #(
+  vae_sched #(
       .N_MODULES(N_MODULES),
       .N_LANES  (N_LANES)
-  ) u_alloc (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_run             (i_rst_n),
-      .i_phase           (phase_r),
-      .i_crossing        (crossing_r),
-      .i_flush           (i_flush),
-      .i_out_cfg         (i_out_cfg),
-      .i_desc            (desc),
-      .i_desc_sum        (desc_sum),
-      .i_head            (head),
-      .i_tail            (tail),
-      .i_write_drop      (write_drop),
-      .o_read_mod        (read_mod),
-      .o_read_start      (read_start),
-      .o_commit          (commit),
-      .o_commit_remaining(commit_remaining),
-      .o_granted         (granted),
-      .o_truncated       (truncated),
-      .o_cut             (),
-      .o_words           (),
-      .o_record          (),
-      .o_record_sum      (),
-      .o_source          (),
-      .o_trunc           (trunc),
-      .o_seu             (),
-      .o_seu_global      ()
+  ) u_sched (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_run              (i_rst_n),
+      .i_phase            (phase_r),
+      .i_crossing         (crossing_r),
+      .i_flush            (i_flush),
+      .i_out_cfg          (i_out_cfg),
+      .i_out_latency      ('0),
+      .i_enc_tag          ('0),
+      .i_enc_werr         ('0),
+      .i_latents          ('0),
+      .i_topn_tag         ('0),
+      .i_topn_words       ('0),
+      .i_th_tag           (i_th_tag),
+      .i_th_count         (i_th_count),
+      .i_th_entries       ('0),
+      .i_th_sum           ('0),
+      .o_lane_data        (),
+      .o_lane_strobe      (),
+      .o_trunc            (trunc),
+      .o_fixed_discard    (),
+      .o_rpt_valid        (),
+      .o_rpt_fixed_late   (),
+      .o_rpt_fixed_missing(),
+      .o_rpt_th_overdue   (),
+      .o_seu              (),
+      .o_seu_global       ()
   );
 
+  th_desc_t [N_MODULES-1:0][DESCRIPTORS-1:0] desc;
+  logic [N_MODULES-1:0][QUEUE_W-1:0] head;
+  logic [N_MODULES-1:0][QUEUE_W-1:0] tail;
+  logic [N_MODULES-1:0] write_drop;
+  logic commit;
+
+  assign desc = u_sched.desc;
+  assign head = u_sched.head;
+  assign tail = u_sched.tail;
+  assign write_drop = u_sched.write_drop;
+  assign commit = u_sched.commit;
+
   // WORD ACCOUNTS
+  // The account is the simulation-only one of vae_sched, read with the
+  // SYNTHESIS macro left undefined. Only the drop count is kept here.
   for (genvar m = 0; m < N_MODULES; m++) begin : g_account
-    logic [11:0] pushed_r;
-    logic [11:0] sent_r;
-    logic [11:0] dropped_r;
-    logic [11:0] queued;
-    logic [11:0] dropping;
-    logic [ 4:0] drops;
+    logic [4:0] drops;
 
     always_comb begin
-      queued = '0;
-      dropping = '0;
       drops = '0;
       for (int i = 0; i < DESCRIPTORS; i++) begin
         logic [DESC_W-1:0] position;
         position = DESC_W'(i) - head[m][DESC_W-1:0];
-        if (QUEUE_W'(position) < (tail[m] - head[m])) begin
-          queued = queued + 12'(desc[m][i].remaining);
-          if ((commit && u_alloc.drop_q[m][i]) || (i_flush && (desc[m][i].remaining != '0))) begin
-            dropping = dropping + 12'(desc[m][i].remaining);
-            drops = drops + 5'(1);
-          end
-        end
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        pushed_r  <= '0;
-        sent_r    <= '0;
-        dropped_r <= '0;
-      end else begin
-        pushed_r  <= pushed_r + (push[m] ? 12'(record_words(u_tbuf.total)) : '0);
-        sent_r    <= sent_r + (commit ? 12'(granted[m]) : '0);
-        dropped_r <= dropped_r + dropping;
+        if ((QUEUE_W'(position) < (tail[m] - head[m]))
+            && ((commit && u_sched.u_alloc.drop_q[m][i]) || (i_flush && (desc[m][i].remaining != '0))))
+          drops = drops + 5'(1);
       end
     end
 
     // PROPERTY
     always_comb begin
       if (!first_r && i_rst_n) begin
-        assert (pushed_r == sent_r + dropped_r + queued);
+        assert (u_sched.g_check[m].pushed_r
+            == u_sched.g_check[m].sent_r + u_sched.g_check[m].dropped_r + u_sched.g_check[m].queued);
         assert (32'(trunc[m]) == 32'(drops) + 32'(write_drop[m]));
       end
     end
@@ -210,10 +166,10 @@ module fv_sched_words
   always_comb begin
     if (!first_r && i_rst_n) begin
       assert (phase_r < PHASE_W'(PHASES));
-      assert ((u_tbuf.o_seu == '0) && !u_tbuf.o_seu_global);
-      assert ((u_alloc.o_seu == '0) && !u_alloc.o_seu_global);
-      if (u_tbuf.beat && (i_th_tag.slot_cycle != '0))
-        assert (32'(u_tbuf.run_q) <= CELLS_PER_CYCLE * 32'(i_th_tag.slot_cycle));
+      assert ((u_sched.u_tbuf.o_seu == '0) && !u_sched.u_tbuf.o_seu_global);
+      assert ((u_sched.u_alloc.o_seu == '0) && !u_sched.u_alloc.o_seu_global);
+      if (u_sched.u_tbuf.beat && (i_th_tag.slot_cycle != '0))
+        assert (32'(u_sched.u_tbuf.run_q) <= CELLS_PER_CYCLE * 32'(i_th_tag.slot_cycle));
     end
   end
 
