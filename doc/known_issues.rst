@@ -15,21 +15,20 @@ Features not yet built
   - sched is 88,330 cells at N_MODULES 1 and N_LANES 4 (synthesis step of ``make pnr UNIT=sched``, run with the committed vae_tbuf.sv because the working copy did not parse at the time). That is past what this machine can route, so the whole unit will not be laid out. It is covered instead by its four submodules, each a slice of its own at the same size: sched_ring, sched_tbuf, sched_alloc (the allocator with its scan) and sched_format (cell counts in the README). Only the upset OR and the next-crossing adder of vae_sched are in none of them. A path from one submodule into another is timed against the port budgets of the SDC on each side and never whole. This makes sched_alloc fail by itself, because it has combinational paths from its queue pointer inputs to ``o_trunc`` that keep only the 1,061 ps left between the two budgets. OpenSTA at WC on the netlist of the synthesis step of ``make pnr UNIT=sched_alloc`` (run by hand, no make target) gives -403.0 ps on ``i_head`` to ``o_trunc``. Inside vae_sched the same path starts at the voted head register of vae_tbuf and ends in the health counters, so its layout slack has to be read without those port-to-port paths. None of the four slices has been laid out yet.
   - dense is 100,025 cells (synthesis step of ``make pnr UNIT=dense``), also past what this machine can route, so the whole unit will not be laid out. Its slice dense_column (syn/vae_dense_slice.sv) holds the whole vae_dense with the weights and biases of every latent but one tied to zero and the other latents left open, so synthesis keeps one latent column (16 products, the group sums, the accumulator, shift and clamp) with the shared tag pipeline and activation delay. It is 10,545 cells with 1,820 flops for column 0 (synthesis step of ``make pnr UNIT=dense_column``). The other 15 columns come from the same loops and are not laid out. The slice has not been laid out yet.
 
-  No unit registers the reset locally, so every flop takes ``i_rst_n`` through the buffer tree that the flow builds. ``make pnr UNIT=gate`` runs the gate-level checks on the netlist of ``make synth``. The reset check from X in Icarus passes on that netlist, and its top-level case was not run (``gate:case_topn``). No routed netlist has been simulated.
-
-- ``target:timing``: ``make synth`` with the units kept as hierarchy misses 2778 ps at the slow corner by 57.6 ps (33 endpoints, TNS -1,119.9 ps). Every failing path runs from the timer phase register (``u_timer/u_phase``) through the phase decode of the scheduler into the allocator scan registers (``u_sched/u_alloc.g_scan[2].u_scan``), about 485 ps in the timer and the rest in the scheduler. The same path had +29.0 ps in the run of the RTL before the strobe and BCR were registered, so the margin moves with the mapping and the path needs its own pipeline stage or a decode from a registered next phase. The inputs now meet their 30% budget with at least +519.5 ps (i_mod_data into the delay lines, +610.5 ps into the aligner CRC), and hold at the fast corner is met (+16.7 ps before clock-tree synthesis). One RTL fix round followed that run. The timer now decides a relock one cycle ahead from its next-state values, so the phase that every unit decodes comes from the phase register through one multiplexer, and the phase, wrong-phase and count compares that made up most of the 485 ps in the timer leave the path. That fix passes the timer unit test and every relock case, but it has not been synthesized, because a kept-hierarchy run takes over two hours on the shared machine, so -57.6 ps stays the measured figure.
+  No unit registers the reset locally, so every flop takes ``i_rst_n`` through the buffer tree that the flow builds. ``make pnr UNIT=gate`` runs the gate-level checks on the netlist of ``make synth``. The reset checks from X and the ``topn`` case with the flops started at 0 or 1 pass in Icarus on that netlist, and the same case with the flops started at X fails (``gate:case_topn_x``). No routed netlist has been simulated.
 
 Failing tests
 -------------
 
-- ``gate:case_topn``: the ``topn`` case has not been run on the synthesized netlist, because at the measured growth the Verilator build of the testbench around it would take far longer than a working day on this machine. Verilator time grows faster than the cell count on an ASAP7 netlist: one unit of 17,434 cells took 30 to 90 s to convert, one of 68,738 cells took 466 s (half of it in module inlining), and a 378,322-cell netlist of the whole design at N_MODULES 1 and N_LANES 4 (from a plain Yosys run outside the flow) had not finished converting after 70 minutes at 4.1 GB. The full netlist has 727,559 cells. Building the 68,738-cell unit without inlining moved the time into scope linking (567 s), and flattening the cell models into it with Yosys first saved only a third (325 s).
+- ``gate:case_topn_x``: the ``topn`` case fails on the synthesized netlist when every flop starts at X, while it passes with the flops started at 0 or 1 (``gate:case_topn``). The first mismatch is in crossing 8, the first crossing whose header carries the BX of a bound input crossing, before any frame has been sent. The model expects the header ``80004104`` (BX 0). The netlist of the ``make synth`` run on commit d0738cd gives ``X0004104`` (BX bit 11 unknown) and the netlist of the run before it gives ``80X04104`` (BX bit 3 unknown), and the case stops after 20 such mismatches. The source is that bit of the timer's BX register (``u_timer.u_bx``), whose three copies never leave X. Yosys built its next state in the form (~v | a) & (k | v), where v is the voted bit and a and k are low in reset, so the bit resets to 0 for either value of v, but a three-valued simulator computes ~X & X = X. This is pessimism of the gate-level simulation and not a fault of the netlist. The reset checks do not see it because they send no strobe, so no BX reaches the lanes.
 
 Weaknesses
 ----------
 
-- ``weakness:bounded-proofs``: three of the six proofs are still bounded, at reduced sizes: ``sched_guarantee`` to 45 cycles (five crossings), ``sched_region`` to 27 (three) and ``sched_words`` to 36 (four), each in about four to five minutes of ``make formal``. One record lifetime at the smallest L is 90 cycles, and k-induction with strengthening invariants did not decide a step within 15 minutes for any of them (see Proofs). Longer record lifetimes are covered only by the concurrent twins of the properties and invariants in simulation.
+- ``weakness:bounded-proofs``: two of the six proofs are still bounded, at reduced sizes: ``sched_region`` to 27 cycles (three crossings) and ``sched_words`` to 36 (four) in ``make formal``, about three and five minutes. ``make formal-deep`` takes both to 90 cycles, one record lifetime at the smallest L, and stays out of ``make ci`` because of its run time. Its first run was stopped after about an hour without finishing, with ``sched_region`` covered to 45 cycles and ``sched_words`` to 55, so the deep target is not a pass. k-induction with strengthening invariants did not decide a step of either (see Proofs). ``sched_guarantee`` is complete, but it assumes that queued records lie back to back, and that assumption is proved by ``sched_region`` only to its depth. Longer record lifetimes are covered only by the concurrent twins of the properties and invariants in simulation.
 - ``weakness:sched-model``: the scheduler's unit testbench model was written by the scheduler's designer from the specification, so it is not independent of the RTL's reading. The top-level reference model is independent and agrees with the design on every top-level case.
 - ``weakness:discard-relock-timing``: the specification places a fixed discard of an L decrease anywhere within L_old crossings after X. The model counts each one when its due crossing is allocated, so the count after a relock between X + L_new - 1 and X + L_old - 1 follows that choice and is not a rule of the specification. ``review_t7_discard_relock`` puts its relocks at X and X + 1, where the model expects no count and the design agrees.
+- ``weakness:timing-margin``: ``make synth`` meets setup at WC with +4.0 ps before placement. The worst paths run from the strobe port register (``u_port``) through the relock multiplexer of the timer phase into the allocator scan registers of the scheduler (``u_sched/u_alloc.g_scan``). Placement and wires will lengthen them, and no layout contains that path, because the whole design is not laid out and the ``sched_alloc`` slice does not hold the timer. If a layout of the path misses, the allocator can decode its scan phases a cycle early from the timer's next phase and register them.
 - ``weakness:stall-cycles``: the expectation files give the data and PSLVERR of every APB access but not the cycle in which it completes, so a stall that ends a few cycles late passes as long as the access finishes within 36 cycles. ``review_t1_swap_stopped`` pins the cycle of a swap applied while the timer is stopped with ``SWAP_STATUS`` reads in the cycle after the access cycle and in X, but the end of the bank-write hold at X + 2 is not pinned.
 - ``weakness:sweep-not-in-ci``: the parameter sweep (lint, elab and one top-level case for each N_MODULES 1 to 3 and N_LANES 4 to 8) takes longer than the CI time aim, so it runs under ``make sweep`` and not in ``make ci``.
 - ``weakness:ci-two-cores``: the stages of ``make ci`` took about 100 CPU minutes in all, measured with ``JOBS=3`` on a busy 8-core machine (top-level cases 28, unit scripts 13, proofs 4 at the depths of the last commit, lint and elab 1, and about 52 for the mutants, which is estimated from the unit scripts that each mutant runs again). The deeper proofs add about ten more. A CI machine with two cores therefore needs 50 to 55 minutes and misses the half-hour aim. On eight cores the longest chain is the generation, build and run of ``top:fixed_latency_100k`` (about 8 minutes), followed by the mutants.

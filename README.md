@@ -72,6 +72,7 @@ For this reason the coverage figures do not include that case.
 | `make elab` | Yosys reads the whole design and refuses latches, loops, undriven and multiply driven nets |
 | `make test` | model self-tests, unit testbenches and top-level cases against the reference model |
 | `make formal` | SymbiYosys proofs |
+| `make formal-deep` | the two bounded scheduler proofs to 90 cycles, one record lifetime (outside `make ci`, hours per proof) |
 | `make mutants` | the mutants of the units that have joined CI |
 | `make coverage` | line and branch coverage of the RTL over the top-level cases |
 | `make sweep` | lint, elab and a top-level case for every N_MODULES and N_LANES (outside `make ci`, because it does not fit the CI time aim) |
@@ -119,32 +120,32 @@ Each figure was measured by the make target in its row on the default build (N_M
 | RTL line and branch coverage over the top-level cases (44 cases, top:fixed_latency_100k runs without coverage) | >= 90% | 99.7% of 1,176 lines, 99.0% of 1,126 branches (one exclusion with its reason in dv/coverage_exclusions.txt) | `make coverage` |
 | test plan cover points hit | all | 24 of 24 | `make coverage` |
 | mutants killed | 30, at most 2 waived | 27 killed, 2 proved equivalent with eqy (`make mutants-equiv`), 1 waived with its reason (dv/mutants/mutants.tsv) | `make mutants` |
-| setup slack at 2778 ps, slow corner (WC) | >= 0 | -57.6 ps, 33 endpoints (TNS -1,119.9 ps), all from the timer phase register into the allocator scan of u_sched; +519.5 ps from the inputs | `make synth` |
+| setup slack at 2778 ps, slow corner (WC) | >= 0 | +4.0 ps, 0 failing endpoints, worst from the strobe port register through the timer's phase multiplexer into the allocator scan of u_sched; +519.5 ps from the inputs | `make synth` |
 | hold slack at the fast corner (BC), before clock-tree synthesis | >= 0 | +16.7 ps | `make synth` |
-| triplicated registers that keep their three copies | all | 280 of 280 (11,739 flops per copy) | `make synth` |
+| triplicated registers that keep their three copies | all | 281 of 281 (11,740 flops per copy) | `make synth` |
 | worst setup and hold slack at 2778 ps, timer with health laid out (5,554 cells from synthesis, 6,266 after layout, 998 um2 at 44.0% utilization) | >= 0 at WC and BC | setup +457.9 ps at WC and +788.2 ps at BC, hold +39.4 ps at WC and +18.8 ps at BC | `make pnr UNIT=timer_health` |
 | unrouted nets and router DRC violations, timer with health | 0 | 0 unrouted, 0 DRC | `make pnr UNIT=timer_health` |
 | units laid out and passing | all seven | 1 (timer with health), the rest not yet run or not finished, see `feature:pnr` under Known issues | `make pnr` |
-| proofs | all pass, depth stated | 6 pass: tmr_voter, bank_swap and sched_slots complete by k-induction, sched_guarantee, sched_region and sched_words bounded at 45, 27 and 36 cycles (see doc/formal.rst and `weakness:bounded-proofs`) | `make formal` |
+| proofs | all pass, depth stated | 6 pass: tmr_voter, bank_swap, sched_slots and sched_guarantee complete by k-induction, sched_region and sched_words bounded at 27 and 36 cycles (see doc/formal.rst and `weakness:bounded-proofs`); `make formal-deep` to 90 cycles did not finish | `make formal` |
 
-The `make synth` rows come from a run with the eight units kept as hierarchy (731,406 cells, 94,069 flops, 98,077 um2, 2 h 10 min of Yosys on the shared machine).
-It was run on commit 3a0e8d8 with the uncommitted changes to vae_top, vae_timer, vae_sched, vae_format, vae_apb and vae_health that were present at the time, which include the port register for the strobe and BCR.
-Later RTL edits were not synthesized: the assertions added to vae_alloc, vae_tbuf and vae_cfg, the formatting of vae_pkg, the shared tag pipeline of vae_conv and vae_dense, and the relock decision a cycle ahead in vae_timer, which is the fix for the failing path (see `target:timing` under Known issues).
+The `make synth` rows come from a run with the eight units kept as hierarchy on commit d0738cd (738,891 cells, 94,072 flops, 98,458 um2, 1 h 13 min for the whole target on the shared machine).
+The one later RTL edit, the swap boundary of a stopped timer in vae_swap and its assertions in vae_cfg, was not synthesized.
+The setup margin of +4.0 ps sits on the path from the sampled strobe into the allocator scan, which placement will lengthen (`weakness:timing-margin`).
 
-`make pnr UNIT=timer_health` was last run on 2026-12-20 on commit d0738cd (35 minutes), and `make pnr UNIT=gate` (the gate-level checks) on the same day on the netlist of that `make synth` run: the netlist leaves reset from X with every control output known and the lanes at zero in Icarus, and the top-level case on the netlist was not run (`gate:case_topn` under Known issues).
+`make pnr UNIT=timer_health` was last run on 2026-12-20 on commit d0738cd (35 minutes), and the gate-level checks of `make pnr UNIT=gate` on the same day on the netlist of that `make synth` run and on the 731,406-cell netlist of the run before it. In Icarus both netlists leave reset from X with every control output known and the lanes at zero, and both pass the `topn` top-level case against the reference model with their flops started at 0 or 1 (about 23 minutes of simulation each). With the flops started at X the case fails on a BX bit that the three-valued simulation cannot resolve (`gate:case_topn_x` under Known issues).
 The other units have not been laid out (`feature:pnr`).
 
-| unit | cells | area (um2) | flops | triplicated flops | worst setup slack at WC (ps) |
-|---|---|---|---|---|---|
-| u_timer | 748 | 121.1 | 165 | 165 | +1512.8 |
-| u_input | 66,799 | 9,580.5 | 11,215 | 987 | +519.5 |
-| u_conv | 55,007 | 7,244.0 | 4,625 | 1,005 | +1517.5 |
-| u_dense | 99,259 | 12,868.9 | 7,010 | 1,206 | +1404.2 |
-| u_select | 20,045 | 2,947.6 | 3,332 | 1,365 | +1401.5 |
-| u_sched | 282,464 | 38,155.2 | 40,969 | 21,201 | -57.6 |
-| u_cfg | 202,378 | 26,370.3 | 25,532 | 8,067 | +1068.0 |
-| u_health | 4,684 | 785.9 | 1,215 | 1,215 | +516.2 |
-| top level | 22 | 3.7 | 6 | 6 | +929.4 |
+| unit | cells | area (um2) | flops | triplicated flops | worst setup slack at WC (ps) | worst hold slack at BC (ps) |
+|---|---|---|---|---|---|---|
+| u_timer | 794 | 125.2 | 168 | 168 | +1437.6 | +55.2 |
+| u_input | 66,799 | 9,580.5 | 11,215 | 987 | +519.5 | +29.8 |
+| u_conv | 54,805 | 7,258.6 | 4,625 | 1,005 | +1553.3 | +16.7 |
+| u_dense | 99,963 | 12,951.8 | 7,010 | 1,206 | +1476.6 | +16.7 |
+| u_select | 19,965 | 2,934.1 | 3,332 | 1,365 | +1346.9 | +16.7 |
+| u_sched | 284,299 | 38,267.5 | 40,969 | 21,201 | +4.0 | +30.8 |
+| u_cfg | 207,560 | 26,550.9 | 25,532 | 8,067 | +1068.9 | +31.0 |
+| u_health | 4,684 | 785.3 | 1,215 | 1,215 | +401.6 | +46.1 |
+| top level | 22 | 3.7 | 6 | 6 | +933.2 | +27.8 |
 
 Sched, dense and cfg are too large to lay out whole on this machine, so the whole units will not be laid out, and each is covered by slices instead.
 None of the slices has been laid out yet.
