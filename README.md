@@ -123,18 +123,16 @@ Each figure was measured by the make target in its row on the default build (N_M
 | setup slack at 2778 ps, slow corner (WC) | >= 0 | +4.0 ps, 0 failing endpoints, worst from the strobe port register through the timer's phase multiplexer into the allocator scan of u_sched; +519.5 ps from the inputs | `make synth` |
 | hold slack at the fast corner (BC), before clock-tree synthesis | >= 0 | +16.7 ps | `make synth` |
 | triplicated registers that keep their three copies | all | 281 of 281 (11,740 flops per copy) | `make synth` |
-| worst setup and hold slack at 2778 ps, timer with health laid out (5,554 cells from synthesis, 6,266 after layout, 998 um2 at 44.0% utilization) | >= 0 at WC and BC | setup +457.9 ps at WC and +788.2 ps at BC, hold +39.4 ps at WC and +18.8 ps at BC | `make pnr UNIT=timer_health` |
-| unrouted nets and router DRC violations, timer with health | 0 | 0 unrouted, 0 DRC | `make pnr UNIT=timer_health` |
-| units laid out and passing | all seven | 1 (timer with health), the rest not yet run or not finished, see `feature:pnr` under Known issues | `make pnr` |
+| worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 3 runs that finished (table under Layout) | `make pnr UNIT=name` |
+| unrouted nets and router DRC violations, each unit or slice laid out | 0 | 0 unrouted and 0 DRC in all 3 | `make pnr UNIT=name` |
+| units laid out and passing | all seven | timer with health whole, dense by its latent-column slice, sched by one of its four slices (sched_format); input, conv, select and cfg not yet (`feature:pnr`) | `make pnr` |
 | proofs | all pass, depth stated | 6 pass: tmr_voter, bank_swap, sched_slots and sched_guarantee complete by k-induction, sched_region and sched_words bounded at 27 and 36 cycles (see doc/formal.rst and `weakness:bounded-proofs`); `make formal-deep` to 90 cycles did not finish | `make formal` |
 
 The `make synth` rows come from a run with the eight units kept as hierarchy on commit d0738cd (738,891 cells, 94,072 flops, 98,458 um2, 1 h 13 min for the whole target on the shared machine).
 The one later RTL edit, the swap boundary of a stopped timer in vae_swap and its assertions in vae_cfg, was not synthesized.
 The setup margin of +4.0 ps sits on the path from the sampled strobe into the allocator scan, which placement will lengthen (`weakness:timing-margin`).
 
-`make pnr UNIT=timer_health` was last run on 2026-12-20 on commit d0738cd (35 minutes), and the gate-level checks of `make pnr UNIT=gate` on the same day on the netlist of that `make synth` run and on the 731,406-cell netlist of the run before it. In Icarus both netlists leave reset from X with every control output known and the lanes at zero, and both pass the `topn` top-level case against the reference model with their flops started at 0 or 1 (about 23 minutes of simulation each). With the flops started at X the case fails on a BX bit that the three-valued simulation cannot resolve (`gate:case_topn_x` under Known issues).
-The other units have not been laid out (`feature:pnr`).
-
+The gate-level checks of `make pnr UNIT=gate` were last run on 2026-12-20 on the netlist of that `make synth` run and on the 731,406-cell netlist of the run before it. In Icarus both netlists leave reset from X with every control output known and the lanes at zero, and both pass the `topn` top-level case against the reference model with their flops started at 0 or 1 (about 23 minutes of simulation each). With the flops started at X the case fails on a BX bit that the three-valued simulation cannot resolve (`gate:case_topn_x` under Known issues).
 | unit | cells | area (um2) | flops | triplicated flops | worst setup slack at WC (ps) | worst hold slack at BC (ps) |
 |---|---|---|---|---|---|---|
 | u_timer | 794 | 125.2 | 168 | 168 | +1437.6 | +55.2 |
@@ -148,7 +146,6 @@ The other units have not been laid out (`feature:pnr`).
 | top level | 22 | 3.7 | 6 | 6 | +933.2 | +27.8 |
 
 Sched, dense and cfg are too large to lay out whole on this machine, so the whole units will not be laid out, and each is covered by slices instead.
-None of the slices has been laid out yet.
 Their cell and flop counts come from the synthesis step of `make pnr UNIT=name`, which synthesizes the slice alone and flat.
 
 | unit (whole, cells) | slice | top and parameters | cells | flops |
@@ -164,6 +161,21 @@ Their cell and flop counts come from the synthesis step of `make pnr UNIT=name`,
 | | cfg_wbank | vae_wbank, both weight banks, too large to lay out | 150,045 | 17,529 |
 
 The weight banks of cfg are not covered by any slice that can be laid out, and sched_alloc fails setup on its own port-to-port paths before layout (both under `feature:pnr`).
+
+### Layout
+
+Each run below is one `make pnr UNIT=name`, last run on 2026-12-20, with slack at 2778 ps from the flow's final reports as printed by syn/pnr_report.py.
+The reset is timed like any other input in every run.
+A unit laid out alone sees its inputs launched from an ideal clock edge while its own flops sit behind the clock tree, so the hold repair adds buffers on inputs that feed flops directly, and syn/pnr_hold.tcl lets it add up to 60% new buffers instead of the default 20%.
+
+| unit | top and parameters | commit | cells (synthesis / layout) | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | DRC | hold buffers | time | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| timer_health | vae_timer_health, N_MODULES 3 | d0738cd | 5,554 / 6,266 | 998.0 | 44.0% | +457.9 / +788.2 | +39.4 / +18.8 | 0 | 0 | 41 | 35 min | pass |
+| dense_column | vae_dense_slice, COLUMN 0 | 84fdda1 | 10,545 / 13,185 | 1,826.2 | 46.3% | +909.3 / +992.2 | +35.3 / +8.0 | 0 | 0 | 2,416 | 43 min | pass |
+| sched_format | vae_format, N_MODULES 1, N_LANES 4 | 84fdda1 | 8,039 / 9,498 | 1,060.3 | 45.8% | +821.0 / +1,370.7 | +23.1 / +13.7 | 0 | 0 | 1,339 | 43 min | pass |
+
+The first dense_column run stopped in clock-tree synthesis, where the hold repair reached the default buffer limit with 1,025 endpoints still failing, and that led to syn/pnr_hold.tcl.
+The select run was stopped twice in detailed routing, once at the end of a session and once by the kernel's out-of-memory killer while a synthesis and a gate-level simulation ran beside it.
 
 ## Known issues
 
