@@ -68,6 +68,9 @@ UNIT_PARAMS_cfg_apb = N_MODULES 1 N_LANES 4
 UNIT_PARAMS_cfg_swap = N_MODULES 1 N_LANES 4
 UNIT_PARAMS_cfg_settings = MODULE_INDEX 0 N_LANES 4
 
+# cfg_apb has more ports than the default die has pin sites, so its die is made larger.
+UNIT_CORE_UTILIZATION_cfg_apb = 30
+
 ifneq ($(UNIT),)
 ifeq ($(UNIT_TOP_$(UNIT)),)
 $(error UNIT $(UNIT) is not one of: timer_health input conv dense select sched cfg sched_ring sched_tbuf sched_alloc sched_format dense_column cfg_wbank cfg_apb cfg_swap cfg_settings)
@@ -80,6 +83,9 @@ export SYNTH_HIERARCHICAL = 0
 export SYNTH_KEEP_MODULES =
 # The reset is timed like any other input once the flow builds its buffer tree.
 export VAE_TIME_RESET = 1
+ifneq ($(UNIT_CORE_UTILIZATION_$(UNIT)),)
+export CORE_UTILIZATION = $(UNIT_CORE_UTILIZATION_$(UNIT))
+endif
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_final.tcl
 export PRE_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/pnr_hold.tcl
