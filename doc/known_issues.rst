@@ -7,9 +7,8 @@ Test runners read the identifier in the first literal of each item, so a listed 
 Features not yet built
 ----------------------
 
-- ``feature:pnr``: ``make pnr UNIT=name`` lays out one unit alone at WC and BC, because the full default design (717,887 cells) is far past what this machine can place and route in one run. Each unit is its own top, at the smallest legal size where it scales with N_MODULES or N_LANES, and the timer and the health counters are laid out side by side through syn/vae_timer_health.sv. Six runs have finished, and each meets every pass criterion (table under Layout in the README): the timer with health whole, and the slices dense_column, sched_format, cfg_apb, cfg_settings and cfg_swap. Input, conv and select have no layout result, and neither have the other three sched slices. One large layout runs at a time on this shared machine, a slice of about 10,000 cells takes about 45 minutes, and three units are too large to lay out whole:
+- ``feature:pnr``: ``make pnr UNIT=name`` lays out one unit alone at WC and BC, because the full default design (717,887 cells) is far past what this machine can place and route in one run. Each unit is its own top, at the smallest legal size where it scales with N_MODULES or N_LANES, and the timer and the health counters are laid out side by side through syn/vae_timer_health.sv. Seven runs have finished, and each meets every pass criterion (table under Layout in the README): the timer with health and select whole, and the slices dense_column, sched_format, cfg_apb, cfg_settings and cfg_swap. Input and conv have no layout result, and neither have the other three sched slices. One large layout runs at a time on this shared machine, a slice of about 10,000 cells takes about 45 minutes, and three units are too large to lay out whole:
 
-  - select (19,995 cells from the synthesis step of ``make pnr UNIT=select``) was started three times. The first run stopped in detailed routing at the end of a session, and the second was stopped there by the kernel's out-of-memory killer (8.4 GB peak) while a full synthesis and a gate-level simulation ran beside it.
   - input (36,554 cells at N_MODULES 1) and conv (54,469 cells) were synthesized alone by the synthesis step of ``make pnr`` but not laid out. Input should fit whole. Conv should need about 16 GB, because 60,000 cells take about 18 GB, so it can run whole only while the machine has no other large job.
   - cfg with the weight banks is 181,623 cells even at N_MODULES 1 and N_LANES 4 (synthesis step of ``make pnr UNIT=cfg``), three times what this machine can route, so the whole unit will not be laid out. Of its 20,456 flops, 12,714 hold the two weight banks of vae_wbank (163 words of 39 bits each). The APB slave, the swap controller and the settings of one module are covered by the slices cfg_apb, cfg_swap and cfg_settings (cell counts in the README). These three have been laid out and pass, and the five global settings registers of vae_cfg are in no slice. The weight banks are not laid out at all. vae_wbank alone is 150,045 cells with 17,529 flops (synthesis step of ``make pnr UNIT=cfg_wbank``), and its storage, read multiplexers and decoders for both banks sit in that one module with no module inside it to cut at. A bank slice therefore needs an RTL change, and even one bank would still be near 75,000 cells if the count halves (not synthesized), so the bank storage and the dense slice decode would need separate modules as well. cfg_swap was synthesized on the working copy of vae_swap.sv during its change to the swap boundary rule.
   - sched is 88,330 cells at N_MODULES 1 and N_LANES 4 (synthesis step of ``make pnr UNIT=sched``, run with the committed vae_tbuf.sv because the working copy did not parse at the time). That is past what this machine can route, so the whole unit will not be laid out. It is covered instead by its four submodules, each a slice of its own at the same size: sched_ring, sched_tbuf, sched_alloc (the allocator with its scan) and sched_format (cell counts in the README). Only the upset OR and the next-crossing adder of vae_sched are in none of them. A path from one submodule into another is timed against the port budgets of the SDC on each side and never whole. This makes sched_alloc fail by itself, because it has combinational paths from its queue pointer inputs to ``o_trunc`` that keep only the 1,061 ps left between the two budgets. OpenSTA at WC on the netlist of the synthesis step of ``make pnr UNIT=sched_alloc`` (run by hand, no make target) gives -403.0 ps on ``i_head`` to ``o_trunc``. Inside vae_sched the same path starts at the voted head register of vae_tbuf and ends in the health counters, so its layout slack has to be read without those port-to-port paths. Of the four, only sched_format has been laid out, and it passes.

@@ -123,9 +123,9 @@ Each figure was measured by the make target in its row on the default build (N_M
 | setup slack at 2778 ps, slow corner (WC) | >= 0 | +4.0 ps, 0 failing endpoints, worst from the strobe port register through the timer's phase multiplexer into the allocator scan of u_sched; +519.5 ps from the inputs | `make synth` |
 | hold slack at the fast corner (BC), before clock-tree synthesis | >= 0 | +16.7 ps | `make synth` |
 | triplicated registers that keep their three copies | all | 281 of 281 (11,740 flops per copy) | `make synth` |
-| worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 6 runs that finished (table under Layout) | `make pnr UNIT=name` |
-| unrouted nets and router DRC violations, each unit or slice laid out | 0 | 0 unrouted and 0 DRC in all 6 | `make pnr UNIT=name` |
-| units laid out and passing | all seven | timer with health whole, dense by its latent-column slice, sched by one of its four slices (sched_format), cfg by its three logic slices (cfg_apb, cfg_settings, cfg_swap); input, conv and select not yet, and the cfg weight banks in no slice (`feature:pnr`) | `make pnr` |
+| worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 7 runs that finished (table under Layout) | `make pnr UNIT=name` |
+| unrouted nets and router DRC violations, each unit or slice laid out | 0 | 0 unrouted and 0 DRC in all 7 | `make pnr UNIT=name` |
+| units laid out and passing | all seven | timer with health and select whole, dense by its latent-column slice, sched by one of its four slices (sched_format), cfg by its three logic slices (cfg_apb, cfg_settings, cfg_swap); input and conv not yet, and the cfg weight banks in no slice (`feature:pnr`) | `make pnr` |
 | proofs | all pass, depth stated | 6 pass: tmr_voter, bank_swap, sched_slots and sched_guarantee complete by k-induction, sched_region and sched_words bounded at 27 and 36 cycles (see doc/formal.rst and `weakness:bounded-proofs`); `make formal-deep` to 90 cycles did not finish | `make formal` |
 
 The `make synth` rows come from a run with the eight units kept as hierarchy on commit d0738cd (738,891 cells, 94,072 flops, 98,458 um2, 1 h 13 min for the whole target on the shared machine).
@@ -174,12 +174,13 @@ A unit laid out alone sees its inputs launched from an ideal clock edge while it
 | dense_column | vae_dense_slice, COLUMN 0 | 84fdda1 | 10,545 / 13,185 | 1,826.2 | 46.3% | +909.3 / +992.2 | +35.3 / +8.0 | 0 | 0 | 2,416 | 43 min | pass |
 | sched_format | vae_format, N_MODULES 1, N_LANES 4 | 84fdda1 | 8,039 / 9,498 | 1,060.3 | 45.8% | +821.0 / +1,370.7 | +23.1 / +13.7 | 0 | 0 | 1,339 | 43 min | pass |
 | cfg_settings | vae_mod_settings, MODULE_INDEX 0, N_LANES 4 | 84fdda1 | 8,789 / 9,598 | 1,686.4 | 43.3% | +461.8 / +739.9 | +54.9 / +20.8 | 0 | 0 | 215 | 46 min | pass |
+| select | vae_select | copy of 3a0e8d8, select RTL as now | 19,995 / 22,077 | 3,174.1 | 43.3% | +968.5 / +1,457.9 | +32.6 / +2.7 | 0 | 0 | 2,221 | 2 h 29 min of flow steps, 8.0 GB peak | pass |
 | cfg_apb | vae_apb, N_MODULES 1, N_LANES 4, utilization 30% | 380a084 | 2,956 / 4,023 | 423.8 | 37.8% | +603.3 / +856.5 | +1.7 / +10.7 | 0 | 0 | 8 | 21 min | pass |
 | cfg_swap | vae_swap, N_MODULES 1, N_LANES 4 | 84fdda1 | 312 / 366 | 53.7 | 45.1% | +726.5 / +909.8 | +4.5 / +10.0 | 0 | 0 | 4 | 5 min | pass |
 
 The first cfg_apb run stopped in I/O placement because its 1,410 ports outnumbered the pin sites of a die at 40% utilization, so cfg_apb is laid out at 30%.
 The first dense_column run stopped in clock-tree synthesis, where the hold repair reached the default buffer limit with 1,025 endpoints still failing, and that led to syn/pnr_hold.tcl.
-The select run was stopped twice in detailed routing, once at the end of a session and once by the kernel's out-of-memory killer while a synthesis and a gate-level simulation ran beside it.
+The select run was stopped twice in detailed routing, once at the end of a session and once by the kernel's out-of-memory killer while a synthesis and a gate-level simulation ran beside it, and its third start went on from global routing. It was laid out on a copy of commit 3a0e8d8 with the changes of that time, whose select RTL, package and shared modules used by select are the same as on the current commit.
 
 ## Known issues
 
