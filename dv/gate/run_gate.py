@@ -123,7 +123,7 @@ def prepare_netlist(netlist, build, seed):
             target.write(line)
             cell = SEQUENTIAL.match(line)
             if cell and cell.group(1) == FLOP_CELL:
-                line = line.replace(FLOP_CELL, f"vae_gate_dff_{draw.randint(0, 1)}", 1)
+                line = line.replace(FLOP_CELL, f"vae_gate_dff #(.START({draw.randint(0, 1)}))", 1)
                 flops += 1
             elif cell:
                 other.add(cell.group(1))

@@ -6,7 +6,9 @@
 // first rising edge of the testbench clock (5 ns) has loaded the start value.
 // Each wrapper times the release itself because a signal shared by all
 // 94,069 wrappers makes the Icarus build run for hours.
-module vae_gate_dff_0 (
+module vae_gate_dff #(
+    parameter bit START = 1'b0
+) (
     output Q,
     input  D,
     input  CLK
@@ -19,25 +21,7 @@ module vae_gate_dff_0 (
 
   DFFHQx4_ASAP7_75t_R u_cell (
       .Q  (Q),
-      .D  (start ? 1'b0 : D),
-      .CLK(CLK)
-  );
-endmodule
-
-module vae_gate_dff_1 (
-    output Q,
-    input  D,
-    input  CLK
-);
-  timeunit 1ns; timeprecision 10ps;
-
-  reg start = 1'b1;
-
-  initial #7 start = 1'b0;
-
-  DFFHQx4_ASAP7_75t_R u_cell (
-      .Q  (Q),
-      .D  (start ? 1'b1 : D),
+      .D  (start ? START : D),
       .CLK(CLK)
   );
 endmodule
