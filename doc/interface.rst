@@ -748,7 +748,7 @@ Testbenches inject upsets through these names only, never through a port or a mo
    * - any triplicated register
      - ``copy_r`` inside every ``vae_tmr_reg`` instance, an unpacked array of three ``WIDTH``-bit copies
    * - weight word
-     - ``u_cfg.u_wbank.mem_r[bank][word]`` below the top level, 39 bits, data in bits 31:0 and check bits in bits 38:32
+     - below the top level, ``u_cfg.u_wbank.g_bank[bank].g_dense[k].u_words.mem_r[i]`` for word 48k + i below 144 and ``u_cfg.u_wbank.g_bank[bank].u_set.u_words.mem_r[i]`` for word 144 + i, 39 bits, data in bits 31:0 and check bits in bits 38:32
 
 A bit flipped in one copy of a triplicated register is repaired at the next rising edge and counts one SEU.
 A bit flipped in a weight word stays until the scrubber or an APB write replaces the word.

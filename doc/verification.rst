@@ -147,7 +147,7 @@ A ``U`` command flips one bit of one copy of ``copy_r`` in a ``vae_tmr_reg`` ins
 A hook module is placed into every ``vae_tmr_reg`` with ``bind`` and reaches ``copy_r`` through an upward reference, so the design carries no test port.
 Verilator accepts this second writer of a variable that an ``always_ff`` drives, while a strict tool such as slang rejects it, so the testbench builds with Verilator only.
 Each hook registers itself with the testbench package at time zero, and the testbench picks the instance, copy and bit from its seed.
-A ``V`` command inverts the bit of ``u_cfg.u_wbank.mem_r[bank][word]`` at the falling edge.
+A ``V`` command inverts one bit of a weight word at the falling edge, in ``u_cfg.u_wbank.g_bank[bank].g_dense[k].u_words.mem_r[i]`` for word 48k + i below 144 and in ``u_cfg.u_wbank.g_bank[bank].u_set.u_words.mem_r[i]`` for word 144 + i.
 
 ``python3 dv/run_tests.py`` builds the testbench once per parameter pair in the build folder (``--build``, default ``/work/build/tb``), generates every case and runs it with ``+verilator+rand+reset+2``.
 It also runs the hand-written cases in ``dv/tests/cases``.

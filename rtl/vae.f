@@ -25,6 +25,9 @@ sched/vae_sched.sv
 cfg/vae_cfg_pkg.sv
 cfg/vae_mod_settings.sv
 cfg/vae_swap.sv
+cfg/vae_wbank_words.sv
+cfg/vae_wbank_set.sv
+cfg/vae_wbank_dense.sv
 cfg/vae_wbank.sv
 cfg/vae_apb.sv
 cfg/vae_cfg.sv

@@ -43,7 +43,9 @@ UNIT_TOP_sched = vae_sched
 UNIT_TOP_cfg = vae_cfg
 
 # Sched, dense and cfg are too large to lay out whole, so their slices below are laid out
-# instead. cfg_wbank is kept for its synthesis count and is itself too large to lay out.
+# instead. cfg_wbank is kept for its synthesis count and is itself too large to lay out. Its
+# storage and decoders are covered by one group of 48 dense slice words, the set words of one bank
+# and the dense slice decoder.
 UNIT_TOP_sched_ring = vae_ring
 UNIT_TOP_sched_tbuf = vae_tbuf
 UNIT_TOP_sched_alloc = vae_alloc
@@ -53,6 +55,9 @@ UNIT_TOP_cfg_wbank = vae_wbank
 UNIT_TOP_cfg_apb = vae_apb
 UNIT_TOP_cfg_swap = vae_swap
 UNIT_TOP_cfg_settings = vae_mod_settings
+UNIT_TOP_cfg_wbank_group = vae_wbank_words
+UNIT_TOP_cfg_wbank_set = vae_wbank_set
+UNIT_TOP_cfg_wbank_dense = vae_wbank_dense
 UNIT_FILES_timer_health = $(SYN_DIR)/vae_timer_health.sv
 UNIT_FILES_dense_column = $(SYN_DIR)/vae_dense_slice.sv
 
@@ -67,13 +72,16 @@ UNIT_PARAMS_dense_column = COLUMN 0
 UNIT_PARAMS_cfg_apb = N_MODULES 1 N_LANES 4
 UNIT_PARAMS_cfg_swap = N_MODULES 1 N_LANES 4
 UNIT_PARAMS_cfg_settings = MODULE_INDEX 0 N_LANES 4
+UNIT_PARAMS_cfg_wbank_group = BASE 0 WORDS 48
 
 # cfg_apb has more ports than the default die has pin sites, so its die is made larger.
 UNIT_CORE_UTILIZATION_cfg_apb = 30
+# cfg_wbank_dense has about as many ports for its cell area as cfg_apb, so it gets the same die.
+UNIT_CORE_UTILIZATION_cfg_wbank_dense = 30
 
 ifneq ($(UNIT),)
 ifeq ($(UNIT_TOP_$(UNIT)),)
-$(error UNIT $(UNIT) is not one of: timer_health input conv dense select sched cfg sched_ring sched_tbuf sched_alloc sched_format dense_column cfg_wbank cfg_apb cfg_swap cfg_settings)
+$(error UNIT $(UNIT) is not one of: timer_health input conv dense select sched cfg sched_ring sched_tbuf sched_alloc sched_format dense_column cfg_wbank cfg_apb cfg_swap cfg_settings cfg_wbank_group cfg_wbank_set cfg_wbank_dense)
 endif
 export DESIGN_NAME = $(UNIT_TOP_$(UNIT))
 export DESIGN_NICKNAME = $(UNIT)

@@ -631,9 +631,22 @@ module vae_tb
 
   // FAULT INJECTION
 `ifndef VAE_TB_NO_WEIGHT_FLIP
+  // Generate-block indices must be constants, so every group of words is named in full. Word w
+  // is word w mod 48 of group w div 48 in its bank, and the set words are group 3.
   task automatic flip_weight(weight_flip_t flip);
-    dut.u_cfg.u_wbank.mem_r[flip.bank][flip.word][flip.bit_index] =
-        ~dut.u_cfg.u_wbank.mem_r[flip.bank][flip.word][flip.bit_index];
+    logic [38:0] mask = 39'(1) << flip.bit_index;
+    int index = flip.word % 48;
+    case (4 * flip.bank + flip.word / 48)
+      0: dut.u_cfg.u_wbank.g_bank[0].g_dense[0].u_words.mem_r[index] ^= mask;
+      1: dut.u_cfg.u_wbank.g_bank[0].g_dense[1].u_words.mem_r[index] ^= mask;
+      2: dut.u_cfg.u_wbank.g_bank[0].g_dense[2].u_words.mem_r[index] ^= mask;
+      3: dut.u_cfg.u_wbank.g_bank[0].u_set.u_words.mem_r[index] ^= mask;
+      4: dut.u_cfg.u_wbank.g_bank[1].g_dense[0].u_words.mem_r[index] ^= mask;
+      5: dut.u_cfg.u_wbank.g_bank[1].g_dense[1].u_words.mem_r[index] ^= mask;
+      6: dut.u_cfg.u_wbank.g_bank[1].g_dense[2].u_words.mem_r[index] ^= mask;
+      7: dut.u_cfg.u_wbank.g_bank[1].u_set.u_words.mem_r[index] ^= mask;
+      default: tb_error($sformatf("stim line %0d: no weight word to flip", flip.line));
+    endcase
   endtask
 `endif
 

@@ -34,13 +34,18 @@ module vae_wbank
     output logic                                                o_mismatch
 );
 
-  localparam int unsigned SET_WORDS = WORD_SHIFTS - WORD_CONV_BASE + 1;
-  localparam int unsigned SLICE_W = DENSE_SLICE_WORDS * WORD_W;
+  localparam int unsigned DENSE_SLICES = WORD_CONV_BASE / DENSE_SLICE_WORDS;
+  localparam int unsigned GROUPS = DENSE_SLICES + 1;  // the dense slices, then the set words
   localparam int unsigned SLICE_INDEX_W = $clog2(DENSE_SLICE_WORDS);
   localparam logic [BANK_ADDR_W-1:0] LAST_WORD = BANK_ADDR_W'(BANK_WORDS - 1);
 
-  logic [1:0][BANK_WORDS-1:0][CODEWORD_W-1:0] mem_r;
-  logic [1:0][BANK_WORDS-1:0][CODEWORD_W-1:0] mem_nxt;
+  logic [1:0] bank_write;
+  logic [1:0] bank_scrub_write;
+  logic [1:0][DENSE_SLICES-1:0][DENSE_SLICE_WORDS-1:0][CODEWORD_W-1:0] dense_words;
+  logic [1:0][GROUPS-1:0][CODEWORD_W-1:0] group_setup_codeword;
+  logic [1:0][GROUPS-1:0][CODEWORD_W-1:0] group_scrub_codeword;
+  logic [1:0][CODEWORD_W-1:0] bank_setup_codeword;
+  logic [1:0][CODEWORD_W-1:0] bank_scrub_codeword;
 
   logic [CODEWORD_W-1:0] write_codeword_r;
   logic [CODEWORD_W-1:0] setup_codeword;
@@ -58,28 +63,15 @@ module vae_wbank
   logic scrub_hit;
   logic scrub_write;
 
-  logic [1:0][SET_WORDS-1:0][WORD_W-1:0] set_data;
-  logic [1:0][SET_WORDS-1:0] set_sbe;
-  logic [1:0][SET_WORDS-1:0] set_dbe;
-  conv_wt_t [1:0] conv_wt_nxt;
-  dense_bias_t [1:0] dense_bias_nxt;
-  werr_t [1:0] conv_err_nxt;
-  werr_t [1:0] dense_bias_err_nxt;
   logic [1:0] set_dbe_any_r;
   logic [1:0][BANK_ADDR_W-1:0] set_dbe_word_r;
-  logic [1:0][BANK_ADDR_W-1:0] set_dbe_word_nxt;
 
   slice_request_t request_mux_r;
   slice_request_t request_decode_r;
-  logic [DENSE_SLICE_WORDS-1:0][CODEWORD_W-1:0] slice_codeword_r;
-  logic [DENSE_SLICE_WORDS-1:0][WORD_W-1:0] slice_data;
-  logic [DENSE_SLICE_WORDS-1:0] slice_sbe;
-  logic [DENSE_SLICE_WORDS-1:0] slice_dbe;
-  logic [SLICE_W-1:0] slice_data_r;
-  werr_t slice_err_r;
+  logic [1:0] slice_group;
+  logic [DENSE_SLICE_WORDS-1:0][CODEWORD_W-1:0] slice_codeword;
   logic [DENSE_SLICE_WORDS-1:0] slice_dbe_r;
   logic [SLICE_INDEX_W-1:0] slice_dbe_index;
-  logic [BANK_ADDR_W-1:0] slice_base;
 
   werr_info_t info_r;
   werr_info_t info_nxt;
@@ -94,26 +86,64 @@ module vae_wbank
     endcase
   endfunction
 
-  // STORAGE
-  // One enable per word, and an APB write wins over a scrub writeback to the same word. The banks
-  // are a packed array, so synthesis keeps them as flops and never infers a memory.
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      for (int w = 0; w < BANK_WORDS; w++) begin
-        if (i_write && i_write_bank == 1'(b) && i_write_word == BANK_ADDR_W'(w)) begin
-          mem_nxt[b][w] = write_codeword_r;
-        end else if (scrub_write && scrub_r.bank == 1'(b) && scrub_r.word == BANK_ADDR_W'(w)) begin
-          mem_nxt[b][w] = scrub_fix_codeword;
-        end else begin
-          mem_nxt[b][w] = mem_r[b][w];
-        end
-      end
+  // BANK GROUPS
+  // Each bank is three groups of dense slice words and one of set words, and each group keeps its
+  // words as flops. A scrub writeback goes only to the bank that the scrubber visits.
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    assign bank_write[b] = i_write && i_write_bank == 1'(b);
+    assign bank_scrub_write[b] = scrub_write && scrub_r.bank == 1'(b);
+
+    for (genvar k = 0; k < DENSE_SLICES; k++) begin : g_dense
+      vae_wbank_words #(
+          .BASE (k * DENSE_SLICE_WORDS),
+          .WORDS(DENSE_SLICE_WORDS)
+      ) u_words (
+          .i_clk           (i_clk),
+          .i_rst_n         (i_rst_n),
+          .i_write         (bank_write[b]),
+          .i_write_word    (i_write_word),
+          .i_write_codeword(write_codeword_r),
+          .i_scrub_write   (bank_scrub_write[b]),
+          .i_scrub_word    (scrub_r.word),
+          .i_scrub_codeword(scrub_fix_codeword),
+          .i_setup_word    (setup_word),
+          .o_setup_codeword(group_setup_codeword[b][k]),
+          .o_scrub_codeword(group_scrub_codeword[b][k]),
+          .o_words         (dense_words[b][k])
+      );
     end
+
+    vae_wbank_set u_set (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_write         (bank_write[b]),
+        .i_write_word    (i_write_word),
+        .i_write_codeword(write_codeword_r),
+        .i_scrub_write   (bank_scrub_write[b]),
+        .i_scrub_word    (scrub_r.word),
+        .i_scrub_codeword(scrub_fix_codeword),
+        .i_setup_word    (setup_word),
+        .o_setup_codeword(group_setup_codeword[b][DENSE_SLICES]),
+        .o_scrub_codeword(group_scrub_codeword[b][DENSE_SLICES]),
+        .o_conv_wt       (o_conv_wt[b]),
+        .o_conv_err      (o_conv_err[b]),
+        .o_dense_bias    (o_dense_bias[b]),
+        .o_dense_bias_err(o_dense_bias_err[b]),
+        .o_dbe_any       (set_dbe_any_r[b]),
+        .o_dbe_word      (set_dbe_word_r[b])
+    );
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) mem_r <= {2 * BANK_WORDS{CODEWORD_W'(0)}};
-    else mem_r <= mem_nxt;
+  // A group reads zero unless it holds the addressed word, so the groups of a bank are ORed.
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      bank_setup_codeword[b] = '0;
+      bank_scrub_codeword[b] = '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        bank_setup_codeword[b] |= group_setup_codeword[b][g];
+        bank_scrub_codeword[b] |= group_scrub_codeword[b][g];
+      end
+    end
   end
 
   // APB PORT
@@ -129,7 +159,7 @@ module vae_wbank
   always_ff @(posedge i_clk) begin
     if (i_setup) begin
       write_codeword_r <= setup_codeword;
-      read_codeword_r  <= mem_r[i_setup_bank][setup_word];
+      read_codeword_r  <= bank_setup_codeword[i_setup_bank];
     end
   end
 
@@ -147,7 +177,7 @@ module vae_wbank
   assign scrub_hit = i_write && i_write_bank == scrub_r.bank && i_write_word == scrub_r.word;
 
   always_ff @(posedge i_clk) begin
-    if (scrub_r.step == SCRUB_READ) scrub_codeword_r <= mem_r[scrub_r.bank][scrub_r.word];
+    if (scrub_r.step == SCRUB_READ) scrub_codeword_r <= bank_scrub_codeword[scrub_r.bank];
     if (scrub_r.step == SCRUB_DECODE) scrub_data_r <= scrub_data_nxt;
   end
 
@@ -198,64 +228,6 @@ module vae_wbank
   assign o_scrub_dbe  = scrub_r.step == SCRUB_WRITE && scrub_r.dbe;
   assign o_scrub_pass = scrub_r.step == SCRUB_NEXT && scrub_r.bank && scrub_r.word == LAST_WORD;
 
-  // CONV AND BIAS DECODERS
-  for (genvar b = 0; b < 2; b++) begin : g_set_bank
-    for (genvar w = 0; w < SET_WORDS; w++) begin : g_word
-      vae_secded_dec u_dec (
-          .i_codeword(mem_r[b][WORD_CONV_BASE+w]),
-          .o_data    (set_data[b][w]),
-          .o_sbe     (set_sbe[b][w]),
-          .o_dbe     (set_dbe[b][w])
-      );
-    end
-  end
-
-  always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      for (int n = 0; n < CONV_WEIGHTS; n++) begin
-        conv_wt_nxt[b].weight[n/9][n%9] =
-            set_data[b][n/CONV_WEIGHTS_PER_WORD][WEIGHT_W*(n%CONV_WEIGHTS_PER_WORD)+:WEIGHT_W];
-      end
-      for (int f = 0; f < FILTERS; f++) begin
-        conv_wt_nxt[b].bias[f] =
-            set_data[b][WORD_CONV_BIAS-WORD_CONV_BASE+f/2][BIAS_W*(f%2)+:BIAS_W];
-      end
-      conv_wt_nxt[b].shift = set_data[b][WORD_SHIFTS-WORD_CONV_BASE][3:0];
-      for (int o = 0; o < LATENTS; o++) begin
-        dense_bias_nxt[b].bias[o] =
-            set_data[b][WORD_DENSE_BIAS-WORD_CONV_BASE+o/2][BIAS_W*(o%2)+:BIAS_W];
-      end
-      dense_bias_nxt[b].shift = set_data[b][WORD_SHIFTS-WORD_CONV_BASE][7:4];
-
-      conv_err_nxt[b] = '0;
-      dense_bias_err_nxt[b] = '0;
-      for (int w = 0; w < SET_WORDS; w++) begin
-        if (w + WORD_CONV_BASE < WORD_DENSE_BIAS || w + WORD_CONV_BASE == WORD_SHIFTS) begin
-          conv_err_nxt[b].sbe |= set_sbe[b][w];
-          conv_err_nxt[b].dbe |= set_dbe[b][w];
-        end
-        if (w + WORD_CONV_BASE >= WORD_DENSE_BIAS) begin
-          dense_bias_err_nxt[b].sbe |= set_sbe[b][w];
-          dense_bias_err_nxt[b].dbe |= set_dbe[b][w];
-        end
-      end
-
-      set_dbe_word_nxt[b] = '0;
-      for (int w = SET_WORDS - 1; w >= 0; w--) begin
-        if (set_dbe[b][w]) set_dbe_word_nxt[b] = BANK_ADDR_W'(WORD_CONV_BASE + w);
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_conv_wt <= conv_wt_nxt;
-    o_conv_err <= conv_err_nxt;
-    o_dense_bias <= dense_bias_nxt;
-    o_dense_bias_err <= dense_bias_err_nxt;
-    set_dbe_word_r <= set_dbe_word_nxt;
-    for (int b = 0; b < 2; b++) set_dbe_any_r[b] <= |set_dbe[b];
-  end
-
   // DENSE SLICE PORT
   // One stage selects the 48 codewords of the requested slice, the next decodes them.
   vae_tmr_reg #(
@@ -280,32 +252,17 @@ module vae_wbank
       .o_mismatch(mismatch[2])
   );
 
-  assign slice_base = slice_start(i_dense_req_slice);
+  // Slice 3 is never requested (a_dense_slice), and like slice_start it falls back to slice 0.
+  assign slice_group = i_dense_req_slice == 2'd3 ? 2'd0 : i_dense_req_slice;
+  assign slice_codeword = dense_words[i_dense_req_bank][slice_group];
 
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < DENSE_SLICE_WORDS; i++) begin
-      slice_codeword_r[i] <= mem_r[i_dense_req_bank][slice_base+BANK_ADDR_W'(i)];
-    end
-  end
-
-  for (genvar i = 0; i < DENSE_SLICE_WORDS; i++) begin : g_slice_dec
-    vae_secded_dec u_dec (
-        .i_codeword(slice_codeword_r[i]),
-        .o_data    (slice_data[i]),
-        .o_sbe     (slice_sbe[i]),
-        .o_dbe     (slice_dbe[i])
-    );
-  end
-
-  always_ff @(posedge i_clk) begin
-    slice_data_r <= slice_data;
-    slice_err_r.sbe <= |slice_sbe;
-    slice_err_r.dbe <= |slice_dbe;
-    slice_dbe_r <= slice_dbe;
-  end
-
-  assign o_dense_slice = slice_data_r;
-  assign o_dense_slice_err = slice_err_r;
+  vae_wbank_dense u_dense (
+      .i_clk     (i_clk),
+      .i_codeword(slice_codeword),
+      .o_data    (o_dense_slice),
+      .o_err     (o_dense_slice_err),
+      .o_dbe     (slice_dbe_r)
+  );
 
   // FIRST DOUBLE-BIT ERROR
   // A slice request reads the conv and bias words of its bank as well, and slice words always

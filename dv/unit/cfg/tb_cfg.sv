@@ -153,6 +153,37 @@ module tb_cfg;
     check(got === want, $sformatf("%s: got 0x%0h, want 0x%0h", what, got, want));
   endtask
 
+  // WEIGHT WORDS
+  // Generate-block indices must be constants, so every group of words is named in full. Word w
+  // is word w mod 48 of group w div 48 in its bank, and the set words are group 3.
+  function automatic logic [38:0] bank_word(input int b, input int w);
+    case (4 * b + w / 48)
+      0: return dut.u_wbank.g_bank[0].g_dense[0].u_words.mem_r[w%48];
+      1: return dut.u_wbank.g_bank[0].g_dense[1].u_words.mem_r[w%48];
+      2: return dut.u_wbank.g_bank[0].g_dense[2].u_words.mem_r[w%48];
+      3: return dut.u_wbank.g_bank[0].u_set.u_words.mem_r[w%48];
+      4: return dut.u_wbank.g_bank[1].g_dense[0].u_words.mem_r[w%48];
+      5: return dut.u_wbank.g_bank[1].g_dense[1].u_words.mem_r[w%48];
+      6: return dut.u_wbank.g_bank[1].g_dense[2].u_words.mem_r[w%48];
+      7: return dut.u_wbank.g_bank[1].u_set.u_words.mem_r[w%48];
+      default: return 'x;
+    endcase
+  endfunction
+
+  task automatic set_bank_word(input int b, input int w, input logic [38:0] value);
+    case (4 * b + w / 48)
+      0: dut.u_wbank.g_bank[0].g_dense[0].u_words.mem_r[w%48] = value;
+      1: dut.u_wbank.g_bank[0].g_dense[1].u_words.mem_r[w%48] = value;
+      2: dut.u_wbank.g_bank[0].g_dense[2].u_words.mem_r[w%48] = value;
+      3: dut.u_wbank.g_bank[0].u_set.u_words.mem_r[w%48] = value;
+      4: dut.u_wbank.g_bank[1].g_dense[0].u_words.mem_r[w%48] = value;
+      5: dut.u_wbank.g_bank[1].g_dense[1].u_words.mem_r[w%48] = value;
+      6: dut.u_wbank.g_bank[1].g_dense[2].u_words.mem_r[w%48] = value;
+      7: dut.u_wbank.g_bank[1].u_set.u_words.mem_r[w%48] = value;
+      default: $fatal(1, "bank %0d word %0d does not exist", b, w);
+    endcase
+  endtask
+
   // SPECIFICATION VALUES
   function automatic logic [6:0] hsiao_check(input logic [31:0] data);
     logic [6:0] check_bits = '0;

@@ -389,7 +389,7 @@ task automatic test_stalls();
   check(last_done_crossing == x + 2'd2 && last_done_phase == 0, $sformatf(
         "bank write done at %0d/%0d, X = %0d", last_done_crossing, last_done_phase, x));
   shadow = !bank;
-  check_eq(dut.u_wbank.mem_r[shadow][1], codeword(data), "shadow word after a stalled write");
+  check_eq(bank_word(shadow, 1), codeword(data), "shadow word after a stalled write");
   read_expect(12'h404, data);
   wait_idle();
 
@@ -492,7 +492,7 @@ endtask
 
 task automatic flip(input int b, input int w, input logic [38:0] mask);
   @(negedge clk);
-  dut.u_wbank.mem_r[b][w] = dut.u_wbank.mem_r[b][w] ^ mask;
+  set_bank_word(b, w, bank_word(b, w) ^ mask);
 endtask
 
 task automatic test_weights();
@@ -547,7 +547,7 @@ task automatic test_weights();
   read_expect(12'h020, {16'd0, 8'(96 + 10), 6'd0, 1'b1, 1'b1});
   @(negedge clk);
   for (int w = 0; w < 48; w++) begin
-    dut.u_wbank.mem_r[1][96+w] = codeword(bank_data[1][96+w]);
+    set_bank_word(1, 96 + w, codeword(bank_data[1][96+w]));
   end
 
   // conv and bias words, each bank within two cycles
@@ -575,9 +575,9 @@ task automatic test_weights();
   read_expect(12'h020, {16'd0, 8'd158, 6'd0, 1'b0, 1'b1});
   write_ok(12'h018, 32'h4);
   @(negedge clk);
-  dut.u_wbank.mem_r[0][150] = codeword(bank_data[0][150]);
-  dut.u_wbank.mem_r[0][158] = codeword(bank_data[0][158]);
-  dut.u_wbank.mem_r[1][162] = codeword(bank_data[1][162]);
+  set_bank_word(0, 150, codeword(bank_data[0][150]));
+  set_bank_word(0, 158, codeword(bank_data[0][158]));
+  set_bank_word(1, 162, codeword(bank_data[1][162]));
   idle(2);
   check_eq({conv_err, dense_bias_err}, '0, "flags after repair");
 endtask
@@ -600,11 +600,11 @@ task automatic test_scrubber();
     int b = i % 2;
     int w = $urandom_range(0, WORDS - 1);
     int bit_index = $urandom_range(0, 38);
-    good  = dut.u_wbank.mem_r[b][w];
+    good  = bank_word(b, w);
     fixes = fix_pulses;
     flip(b, w, 39'h1 << bit_index);
     start = cycle;
-    while (dut.u_wbank.mem_r[b][w] !== good && cycle - start <= PASS_CYCLES + 4) @(posedge clk);
+    while (bank_word(b, w) !== good && cycle - start <= PASS_CYCLES + 4) @(posedge clk);
     check(cycle - start <= PASS_CYCLES + 4, $sformatf(
           "bank %0d word %0d bit %0d repaired after %0d cycles", b, w, bit_index, cycle - start));
     idle(4);
@@ -612,17 +612,17 @@ task automatic test_scrubber();
   end
 
   write_ok(12'h018, 32'h4);
-  good  = dut.u_wbank.mem_r[1][7];
+  good  = bank_word(1, 7);
   dbes  = dbe_pulses;
   fixes = fix_pulses;
   flip(1, 7, 39'h3);
   idle(PASS_CYCLES);
   check_eq(32'(dbe_pulses), 32'(dbes + 1), "scrubber double-error pulse");
   check_eq(32'(fix_pulses), 32'(fixes), "no writeback of a double error");
-  check_eq(dut.u_wbank.mem_r[1][7], good ^ 39'h3, "double error left in place");
+  check_eq(bank_word(1, 7), good ^ 39'h3, "double error left in place");
   read_expect(12'h020, {16'd0, 8'd7, 6'd0, 1'b1, 1'b1});
   @(negedge clk);
-  dut.u_wbank.mem_r[1][7] = good;
+  set_bank_word(1, 7, good);
   write_ok(12'h018, 32'h4);
 endtask
 
@@ -642,13 +642,13 @@ task automatic test_scrub_vs_apb();
     longint target = fix_cycle + PASS_CYCLES * (offset + 7) + offset;
     while (cycle < target - 30) @(posedge clk);
     @(negedge clk);
-    dut.u_wbank.mem_r[shadow][w][5] = !dut.u_wbank.mem_r[shadow][w][5];
+    set_bank_word(shadow, w, bank_word(shadow, w) ^ 39'h20);
     while (cycle < target - 2) @(posedge clk);
     data = $urandom;
     write_ok(12'(12'h400 + 4 * w), data);
     check_eq(last_done_cycle, target, "APB write timing");
     idle(8);
-    check_eq(dut.u_wbank.mem_r[shadow][w], codeword(data), $sformatf(
+    check_eq(bank_word(shadow, w), codeword(data), $sformatf(
              "APB data kept for a write %0d cycles from the last writeback slot", offset));
   end
 endtask
@@ -688,7 +688,7 @@ task automatic test_reset_mid();
   check_eq(bank, 1'b0, "bank after reset");
   for (int b = 0; b < 2; b++)
     for (int w = 0; w < WORDS; w++)
-      check_eq(dut.u_wbank.mem_r[b][w], '0, "weight word after reset");
+      check_eq(bank_word(b, w), '0, "weight word after reset");
   write_ok(12'h00C, 32'h1);
   read_expect(12'h010, 32'h1);
 endtask
@@ -745,7 +745,7 @@ task automatic test_reset_access();
   read_expect(12'h408, '0);
   for (int b = 0; b < 2; b++)
     for (int w = 0; w < WORDS; w++)
-      check_eq(dut.u_wbank.mem_r[b][w], '0, "weight word after a write in the first reset cycle");
+      check_eq(bank_word(b, w), '0, "weight word after a write in the first reset cycle");
 endtask
 
 // SWAPS WHILE THE TIMER IS STOPPED
@@ -850,7 +850,7 @@ task automatic stopped_swap(input int strobe_delay, input follow_e follow, input
       apb_at(a + 2 + gap, 1'b1, 12'h408, data);
       n = a + 3 + gap > hold_end ? a + 3 + gap : hold_end;
       check_eq(last_done_cycle - a, n - a, $sformatf("shadow-bank write done, %s", what));
-      check_eq(dut.u_wbank.mem_r[0][2], codeword(data), $sformatf("written to bank 0, %s", what));
+      check_eq(bank_word(0, 2), codeword(data), $sformatf("written to bank 0, %s", what));
     end
     default: ;
   endcase
@@ -908,10 +908,10 @@ task automatic test_bank_hold_stopped();
     data = $urandom;
     apb_at(a + 2 + gap, 1'b1, 12'h414, data);
     check_eq(last_done_cycle - a, 5, $sformatf("first bank write set up at a + %0d", 2 + gap));
-    check_eq(dut.u_wbank.mem_r[0][5], codeword(data), "first write lands in bank 0");
+    check_eq(bank_word(0, 5), codeword(data), "first write lands in bank 0");
     write_ok(12'h418, data ^ 32'hFFFF);
     check_eq(last_waits, 0, "second shadow-bank write");
-    check_eq(dut.u_wbank.mem_r[0][6], codeword(data ^ 32'hFFFF), "second write lands in bank 0");
+    check_eq(bank_word(0, 6), codeword(data ^ 32'hFFFF), "second write lands in bank 0");
     read_expect(12'h810, preset);
     do begin
       apb(1'b0, 12'h010, '0);
