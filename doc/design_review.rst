@@ -53,7 +53,7 @@ Tests named ``top:NAME`` are top-level cases run by ``make test``, ``unit:NAME``
      - A shadow-bank write that completes one cycle before the swap boundary lands after the bank is activated, so module 0 reads the old word and module 1 the new one in the same crossing.
      - medium
      - Shadow-settings and shadow-bank writes stall while a swap is pending, and bank writes also until boundary X + 2.
-     - ``top:apb_around_swap``
+     - ``top:apb_around_swap``, ``top:stall_bank_hold``, ``top:stall_settings_pending``
    * - D8
      - Two top-N modules with N = 7 (3 words each) and a threshold module with g = 0 pass the check with a pool of zero, and the threshold module truncates every record on an idle detector.
      - medium
@@ -93,7 +93,7 @@ Tests named ``top:NAME`` are top-level cases run by ``make test``, ``unit:NAME``
      - Software writes ``SWAP_CMD`` after reset but before the first strobe. The swap stays pending until the first boundary, so a shadow write set up two cycles later stalls until the timer runs, and without a strobe the bus never completes.
      - high
      - While the timer is stopped every cycle counts as a boundary for the swap rules (pending, busy, output-active switch and bank-write hold), and nothing else changes. Unless a strobe comes first, a swap written then is applied 3 cycles after its access cycle, when no crossing is in flight. Shadow writes then stall for at most 3 cycles, and the access bound holds with or without a running timer.
-     - ``unit:cfg`` (swaps while stopped, a first strobe 1 to 5 cycles after the access cycle, the bank-write hold in stopped cycles), ``formal:bank_swap``, ``top:review_t1_swap_stopped``
+     - ``unit:cfg`` (swaps while stopped, a first strobe 1 to 5 cycles after the access cycle, the bank-write hold in stopped cycles), ``formal:bank_swap``, ``top:review_t1_swap_stopped``, ``top:stall_bank_hold``, ``top:stall_settings_pending``
    * - T2
      - A reset in mid-traffic with an enabled interrupt bit set. The rule that ``o_irq`` shows the status of the cycle before gives 1 in the cycle after the first reset edge, while the Reset section says 0.
      - medium

@@ -393,7 +393,7 @@ Software writes the shadow settings and the shadow weight bank, then writes ``SW
 - At X the shadow settings are checked (Checks). On success the input-active settings and, for a bank swap, the active bank switch at X. The output-active settings switch at the allocation of crossing X + L_new and are used for crossings from X + L_new on.
 - The swap is busy from X until crossing X + L_new starts. A refused swap is never busy.
 - A ``SWAP_CMD`` write while a swap is pending or busy returns PSLVERR and is ignored. A ``SWAP_CMD`` write of 0 does nothing.
-- While a swap is pending, writes to the shadow settings and the shadow bank stall (PREADY low). After a bank swap, shadow-bank writes also stall until the boundary of X + 2.
+- While a swap is pending and in boundary X itself, writes to the shadow settings and the shadow bank stall (PREADY low), so a stalled write completes in cycle X + 1 at the earliest. The stall covers X because the shadow settings are checked in that cycle. After a bank swap, shadow-bank writes also stall until the boundary of X + 2.
 
 While the timer is stopped, from reset until the first boundary, every cycle counts as a boundary in these rules, and nothing else changes.
 X + k is then the k-th boundary after X under the same rule, for the busy count, the output-active switch (boundary X + L_new - 1) and the bank-write hold.

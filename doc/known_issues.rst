@@ -28,6 +28,6 @@ Weaknesses
 - ``weakness:sched-model``: the scheduler's unit testbench model was written by the scheduler's designer from the specification, so it is not independent of the RTL's reading. The top-level reference model is independent and agrees with the design on every top-level case.
 - ``weakness:discard-relock-timing``: the specification places a fixed discard of an L decrease anywhere within L_old crossings after X. The model counts each one when its due crossing is allocated, so the count after a relock between X + L_new - 1 and X + L_old - 1 follows that choice and is not a rule of the specification. ``review_t7_discard_relock`` puts its relocks at X and X + 1, where the model expects no count and the design agrees.
 - ``weakness:timing-margin``: ``make synth`` meets setup at WC with +4.0 ps before placement. The worst paths run from the strobe port register (``u_port``) through the relock multiplexer of the timer phase into the allocator scan registers of the scheduler (``u_sched/u_alloc.g_scan``). Placement and wires will lengthen them, and no layout contains that path, because the whole design is not laid out and the ``sched_alloc`` slice does not hold the timer. If a layout of the path misses, the allocator can decode its scan phases a cycle early from the timer's next phase and register them.
-- ``weakness:stall-cycles``: the expectation files give the data and PSLVERR of every APB access but not the cycle in which it completes, so a stall that ends a few cycles late passes as long as the access finishes within 36 cycles. ``review_t1_swap_stopped`` pins the cycle of a swap applied while the timer is stopped with ``SWAP_STATUS`` reads in the cycle after the access cycle and in X, but the end of the bank-write hold at X + 2 is not pinned.
+- ``weakness:stall-cycles``: the expectation files pin the cycle in which every APB access completes (``E`` lines), except where the specification leaves it open. These are a PSLVERR write at a shadow address (a bank-window word >= 163 or a module page m >= ``N_MODULES``) that meets a pending swap or a bank-write hold, a bank write in X or X + 1 of a refused bank swap, and an access whose setup phase waits for one of these. The model writes a comment for them in place of the ``E`` line, and no generated case contains one. An ``E`` line is also not compared when an earlier access that completed in another cycle has moved the setup phase of its operation, so only the first of a chain of late accesses is reported.
 - ``weakness:sweep-not-in-ci``: the parameter sweep (lint, elab and one top-level case for each N_MODULES 1 to 3 and N_LANES 4 to 8) takes longer than the CI time aim, so it runs under ``make sweep`` and not in ``make ci``.
 - ``weakness:ci-two-cores``: the stages of ``make ci`` took about 100 CPU minutes in all, measured with ``JOBS=3`` on a busy 8-core machine (top-level cases 28, unit scripts 13, proofs 4 at the depths of that time, lint and elab 1, and about 52 for the mutants, which is estimated from the unit scripts that each mutant runs again). The proofs now take about 10 CPU minutes (sched_guarantee, sched_region and sched_words 3 to 4 minutes each in the last CI run). A CI machine with two cores therefore needs 50 to 55 minutes and misses the half-hour aim. On eight cores the longest chain is the generation, build and run of ``top:fixed_latency_100k`` (about 8 minutes), followed by the mutants.

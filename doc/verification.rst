@@ -3,7 +3,7 @@ Verification
 
 The testbench and the reference model are written from the interface specification alone.
 A Python scenario generator writes a stimulus file and an expectation file for each test case.
-The SystemVerilog testbench plays the stimulus through bus-functional models of the module links and the APB master, and compares every lane word of every crossing, and every register read, with the expectation file.
+The SystemVerilog testbench plays the stimulus through bus-functional models of the module links and the APB master, and compares every lane word of every crossing, every register read and the cycle in which each register access completes with the expectation file.
 The expected values come from the bit-exact reference model in ``dv/model``.
 
 Stimulus and expectation files
@@ -77,6 +77,8 @@ Expectation commands (``expect.txt``):
      - the design relocks at crossing k phase p: no lane strobe, the lanes keep the words of the cycle before, and they read zero from the next cycle to the next boundary
    * - ``A i data mask err``
      - the i-th APB operation (counting from 0, writes included) returns ``o_prdata & mask == data`` for a read (hex) and ``o_pslverr == err``
+   * - ``E i k p``
+     - the last access cycle of the i-th APB operation, the one with ``o_pready`` high, is at crossing k phase p
    * - ``I k level``
      - ``o_irq`` equals level at phase 0 of crossing k
    * - ``D k``
@@ -97,6 +99,20 @@ The model uses mask 0 or a partial mask for values that the specification leaves
 Every crossing has exactly one ``L``, ``Z`` or ``D`` line, except a crossing whose only boundary is a relock, which has its ``R`` line alone.
 A boundary of either kind ends the mode of the one before, so a crossing shortened by a relock is held only up to the relock.
 
+The model writes an ``E`` line for every APB operation whose completion cycle the specification fixes.
+Reads and writes that do not stall complete in their first access cycle, or in the second cycle with ``i_rst_n`` high when the first access cycle is the first.
+A write that stalls completes in the first cycle in which no stall rule holds it.
+That is the cycle after X for a shadow write that met a pending swap, because the stall lasts through X, and the boundary of X + 2 for a shadow-bank write after a bank swap.
+With the timer stopped and a the access cycle of ``SWAP_CMD``, these are cycles a + 4 and a + 5.
+The specification leaves the cycle of three kinds of operation open, and the model writes a comment in place of their ``E`` line:
+
+- a write that returns PSLVERR at an address in the shadow ranges (a bank-window word >= 163 or a module page m >= ``N_MODULES``) while a swap is pending or bank writes are held, because the specification does not say whether such a write stalls;
+- a shadow-bank write whose access phase falls in X or X + 1 of a refused bank swap, because the specification does not say whether a refused swap holds bank writes;
+- an operation whose setup phase waits for one of these.
+
+The model stalls the first kind and lets the second complete, and the operations after them are timed from that choice.
+No generated case contains either kind.
+
 The testbench fails a case at the first mismatch it reports after 20 mismatches, at a missing lane strobe, at an APB access that does not finish within 64 cycles, or when its cycle watchdog expires.
 
 Testbench
@@ -107,11 +123,14 @@ It drives its inputs one time unit after the rising edge and samples the outputs
 Idle link and APB cycles carry random data.
 Frames of one link may interleave through their gaps, but two words of one link in the same cycle make the case fail.
 
-Beyond the ``L``, ``Z``, ``A``, ``I`` and ``C`` lines, every case checks these rules of the specification:
+Beyond the ``L``, ``Z``, ``A``, ``E``, ``I`` and ``C`` lines, every case checks these rules of the specification:
 
 - In every cycle that follows a cycle with ``i_rst_n`` low, up to and including the first cycle with ``i_rst_n`` high, ``o_pready``, ``o_lane_strobe`` and ``o_irq`` are low and the lanes are zero. The first cycle of a reset is not checked, because every output still shows the state from before it.
 - The lane words of an ``L`` crossing are held with ``o_lane_strobe`` low until the next boundary, a relock or a reset edge. After a reset edge the lanes must stay zero until the next boundary.
 - An APB access that meets no reset completes within 36 cycles of its setup phase.
+
+An ``E`` line is compared only when the setup phase of its operation is where the model puts it, which is the operation's own time or the cycle after the ``E`` cycle of the operation before, whichever is later.
+An operation that an earlier one has moved by completing in another cycle is counted on the closing ``NOTE`` line and not compared, so one late access gives one mismatch.
 
 A reference receiver splits the pool of every ``L`` crossing by the per-module word counts of the design's own crossing header and rebuilds the threshold records of each module from bits 31 and 30 of the words.
 Every complete record is compared with the next ``T`` line of its module.
@@ -206,8 +225,13 @@ These cases check the timing rules directly:
      - setup phases in the first cycle after the initial reset, a mid-traffic reset, a one-cycle reset and two resets one cycle apart, access phases in the first cycle of a reset, and setup phases in a held reset cycle, in the last and in the first reset cycle and in a one-cycle reset, each followed by reads that show the access had no effect
    * - ``relock_threshold``
      - two threshold modules over demand and one encoder module, with the strobe in phase 3 for three strobes and later in phase 5 for fifteen, so four flushes meet queued records
+   * - ``stall_bank_hold``
+     - bank swaps with the timer running, each followed by a bank write whose first access cycle is the cycle after the ``SWAP_CMD`` access cycle, the last pending cycle, X, the last cycle of the hold, the boundary of X + 2 or the cycle after it, with reads and settings writes inside the hold and a bank write after a settings-only swap. Then bank swaps while the timer is stopped, and with the first strobe one to six cycles after the access cycle.
+   * - ``stall_settings_pending``
+     - settings swaps with the ``SWAP_CMD`` setup phase in each phase of a crossing, each followed by a write to ``G_LATENCY``, ``G_BCR``, ``G_LINK``, ``MODE``, ``QUOTA`` or ``CAL`` whose first access cycle is the cycle after the access cycle, the last pending cycle, X or X + 1, a bank write after a settings-only swap, and a read, an ``IRQ_ENABLE`` write and a refused ``SWAP_CMD`` while the swap is pending. Then the same while the timer is stopped, and with the first strobe one to five cycles after the access cycle.
 
 The relock cases also check that every frame they send carries the BX the model expects, so the crossings after a relock are compared with real data and not with masked modules.
+The ``stall`` cases work out the completion cycle of each probe access from the stall rules on their own, and the generator stops when an ``E`` line of the model differs.
 
 The ``review_t`` cases check the rules that the review of the timer change settled, one case per rule:
 
@@ -318,13 +342,14 @@ It is 240 crossings (2,177 cycles), and the longest part is the load of the 163 
 It checks in every cycle:
 
 - every lane word and ``o_lane_strobe`` at each lane boundary, the held words between boundaries, zero lanes after a reset or relock, and ``o_irq`` where the case gives a level,
-- every APB result (PRDATA under its mask, PSLVERR, the 36-cycle access bound) and the sums of reads,
+- every APB result (PRDATA under its mask, PSLVERR, the 36-cycle access bound, the completion cycle of its ``E`` line) and the sums of reads,
 - that ``o_lane_strobe``, ``o_irq`` and ``o_pready`` are 0 or 1 from the end of the initial reset.
 
 The T, K, O and M lines of ``expect.txt`` carry records, slot maps and flood figures that the RTL testbench parses back from the lane words.
 Every lane word is already compared here, so these lines are only checked for their form.
 The script refuses a case with ``U`` or ``V`` commands, which need the bind files of the RTL testbench, and a case generated for other parameters than the netlist.
 We validated the testbench by running it with Verilator around the RTL, where it passes the 37 cases for N_MODULES 3 and N_LANES 7 that have no ``U`` or ``V`` commands, and by changing a lane word, a read value and an interrupt level in ``expect.txt``, each of which it reports.
+The ``E`` line check was added later. It has been compiled with Icarus against a stand-in with the ports of ``vae_top`` and run there on the ``smoke`` case, with one ``E`` line changed, which it reports, but it has not been run on a netlist.
 
 The case runs on two copies of the netlist.
 For ``gate:case_topn`` ``run_gate.py`` swaps every ``DFFHQx4`` flop for a wrapper from ``dv/gate/vae_gate_powerup.sv``, which keeps the ASAP7 flop model and loads 0 or 1 (drawn from ``--seed``) at the first clock edge, as the RTL testbench starts its flops at random values.

@@ -129,6 +129,8 @@ module vae_gate_case_tb #(
   logic [31:0] expect_apb_data[];
   logic [31:0] expect_apb_mask[];
   int expect_apb_error[];
+  longint expect_apb_done[];  // E lines, cycle from crossing 0 phase 0
+  bit expect_apb_timed[];
   logic [31:0] apb_read_data[];
   bit apb_read_done[];
   int sum_total[$];
@@ -142,6 +144,9 @@ module vae_gate_case_tb #(
   int unsigned relocks_compared;
   int unsigned words_compared;
   int unsigned apb_compared;
+  int unsigned apb_cycles_compared;
+  int unsigned apb_cycles_open;
+  int unsigned apb_cycles_moved;
   int unsigned mismatches;
   int unsigned tb_errors;
   bit aborted;
@@ -471,7 +476,7 @@ module vae_gate_case_tb #(
     bad_field = 1'b0;
     crossing = to_int(tokens[1], "first field", number);
     if (bad_field) return;
-    if (command != "A" && command != "C" && (crossing < 0 || crossing > last_crossing)) begin
+    if (command != "A" && command != "C" && command != "E" && (crossing < 0 || crossing > last_crossing)) begin
       tb_error($sformatf("expect line %0d: crossing %0d outside the case", number, crossing));
       return;
     end
@@ -514,6 +519,20 @@ module vae_gate_case_tb #(
           expect_apb_error[crossing] = value != 0;
         end
       end
+      "E": begin
+        if (tokens.size() == 4) begin
+          value = to_int(tokens[2], "crossing", number);
+          word = 64'(to_int(tokens[3], "phase", number));
+        end
+        if (tokens.size() != 4 || bad_field || word >= PHASES) begin
+          tb_error($sformatf("expect line %0d: bad E line", number));
+        end else if (crossing < 0 || crossing >= apb_issued) begin
+          tb_error($sformatf("E line for APB operation %0d, which is never issued", crossing));
+        end else begin
+          expect_apb_done[crossing] = longint'(value) * longint'(PHASES) + longint'(word);
+          expect_apb_timed[crossing] = 1'b1;
+        end
+      end
       "C": begin
         if (tokens.size() < 3) begin
           tb_error($sformatf("expect line %0d: C needs a total and operations", number));
@@ -543,6 +562,8 @@ module vae_gate_case_tb #(
     expect_apb_data = new[apb_issued];
     expect_apb_mask = new[apb_issued];
     expect_apb_error = new[apb_issued];
+    expect_apb_done = new[apb_issued];
+    expect_apb_timed = new[apb_issued];
     apb_read_data = new[apb_issued];
     apb_read_done = new[apb_issued];
     for (int k = 0; k <= last_crossing; k++) expect_irq[k] = -1;
@@ -709,10 +730,34 @@ module vae_gate_case_tb #(
     if ((rdata & expect_apb_mask[index]) !== expect_apb_data[index])
       mismatch($sformatf("APB operation %0d: PRDATA %08h, expected %08h under mask %08h", index, rdata,
                          expect_apb_data[index], expect_apb_mask[index]));
+    if (!expect_apb_timed[index]) begin
+      apb_cycles_open++;
+    end else if (setup != expected_setup(index)) begin
+      apb_cycles_moved++;
+    end else begin
+      apb_cycles_compared++;
+      if (done - longint'(PREROLL_CYCLES) != expect_apb_done[index])
+        mismatch($sformatf("APB operation %0d: PREADY in cycle %0d, expected in cycle %0d (from crossing 0 phase 0)",
+                           index, done - longint'(PREROLL_CYCLES), expect_apb_done[index]));
+    end
   endfunction
 
   function automatic void check_apb();
     while (res_index.size() != 0) check_result();
+  endfunction
+
+  // The E lines hold only where the setup phase is the model's, so an access
+  // that an earlier late one has pushed back is counted apart and not
+  // reported again.
+  function automatic longint expected_setup(int index);
+    longint setup;
+    longint free;
+    setup = apb_start[index];
+    if (index > 0 && expect_apb_timed[index-1]) begin
+      free = expect_apb_done[index-1] + longint'(PREROLL_CYCLES) + 1;
+      if (free > setup) setup = free;
+    end
+    return setup;
   endfunction
 
   // LANE CHECKS
@@ -847,6 +892,8 @@ module vae_gate_case_tb #(
       end
     end
     if (relocks_compared != 0) $display("NOTE %0d relock boundaries checked", relocks_compared);
+    $display("NOTE %0d APB completion cycles compared, %0d without an E line, %0d moved by an earlier access",
+             apb_cycles_compared, apb_cycles_open, apb_cycles_moved);
     if (derived_lines != 0)
       $display("NOTE %0d T, K, O and M lines are covered by the lane word comparison", derived_lines);
 

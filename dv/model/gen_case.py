@@ -1562,6 +1562,214 @@ def case_review_t1_swap_stopped(s):
     s.require(check)
 
 
+# APB STALL CASES
+# Each round writes SWAP_CMD and places probe accesses at offsets from its
+# access cycle a, from X and from X + 2 ("a", "x", "h"). The case computes
+# the cycle in which each probe must complete from the stall rules alone and
+# compares it with the E lines of the model.
+def swap_rule_boundaries(a, first):
+    """Cycles after a that count as boundaries for the swap rules, with crossing 0 starting in cycle first."""
+    return [c for c in range(a + 1, a + 4 * CYCLES) if c < first or (c - first) % CYCLES == 0]
+
+
+class StallRounds:
+    def __init__(self, s, settings):
+        self.s = s
+        self.settings = list(settings)  # (addr, data) pairs written in turn
+        self.plan = []
+        self.swaps = []
+
+    def probe(self, kind, setup, bits, word):
+        s = self.s
+        if s.cursor > setup:
+            raise ValueError("probe %s set up in cycle %d meets earlier APB traffic" % (kind, setup))
+        s.cursor = setup
+        if kind == "bank":
+            return s.write(0x400 + 4 * word, int(s.rng.integers(1 << 32)))
+        if kind == "settings":
+            addr, data = self.settings[0]
+            self.settings.append(self.settings.pop(0))
+            return s.write(addr, data)
+        if kind == "swap":
+            return s.write(SWAP_CMD, bits)
+        if kind == "other":
+            return s.write(IRQ_ENABLE, 0)
+        return s.read(SWAP_STATUS)
+
+    def round(self, setup, bits, probes, first=0, word=154):
+        """SWAP_CMD set up in cycle setup, then the probes; bank probes write the given word."""
+        a = setup + 1
+        self.swaps.append(swap_cmd_at(self.s, setup, bits))
+        boundaries = swap_rule_boundaries(a, first)
+        x = [c for c in boundaries if c >= a + 3][0]
+        h = boundaries[boundaries.index(x) + 2]
+        for reference, offset, kind in probes:
+            start = {"a": a, "x": x, "h": h}[reference] + offset
+            release = {"settings": x + 1, "bank": h if bits & 2 else x + 1}.get(kind, start + 1)
+            index = self.probe(kind, start, bits, word)
+            self.plan.append((index, start, max(start + 1, release), kind))
+
+    def require(self):
+        plan, swaps = self.plan, self.swaps
+
+        def check(model, expect):
+            refused = [index for index in swaps if model.apb_ops[index]["err"]]
+            if refused:
+                raise ValueError("SWAP_CMD operations %s return PSLVERR" % refused)
+            ends = {}
+            for line in expect:
+                fields = line.split()
+                if fields[0] == "E":
+                    ends[int(fields[1])] = CYCLES * int(fields[2]) + int(fields[3])
+            stalled = 0
+            for index, setup, wanted, kind in plan:
+                op = model.apb_ops[index]
+                if op["setup"] != setup:
+                    raise ValueError("%s probe %d is set up in cycle %d, not %d" % (kind, index, op["setup"], setup))
+                if ends.get(index) != wanted:
+                    raise ValueError("%s probe %d completes in cycle %s, the stall rules give %d" % (
+                        kind, index, ends.get(index), wanted))
+                stalled += wanted > setup + 1
+            return "%d probes complete in the cycles the stall rules give, %d of them after a stall" % (
+                len(plan), stalled)
+        self.s.require(check)
+
+
+def stopped_start(s, start, first):
+    """Reset for three cycles from crossing start phase 1 and start the timer at crossing first."""
+    s.command("X", start, 1, 3)
+    for k in range(start + 1, first):
+        s.command("N", k)
+    s.segments.append((first, 0))
+    return CYCLES * start + 4
+
+
+def lead_runs(s, rounds, start, leads, kind):
+    """One reset per lead, each with a swap whose access cycle is lead cycles before crossing 0."""
+    for lead in leads:
+        first = start + 3
+        stopped_start(s, start, first)
+        rounds.round(CYCLES * first - lead - 1, 3, (("a", 1, kind),), first=CYCLES * first)
+        start = first + 6
+    return start
+
+
+HOLD_ROUNDS = (
+    (1, 2, (("a", 1, "bank"),)),
+    (7, 2, (("a", 1, "bank"),)),
+    (3, 2, (("x", -2, "bank"),)),
+    (4, 3, (("x", -1, "bank"),)),
+    (0, 2, (("x", 0, "read"), ("x", 2, "settings"), ("h", -2, "bank"))),
+    (8, 2, (("h", -1, "bank"),)),
+    (5, 2, (("h", 0, "bank"),)),
+    (2, 3, (("a", 1, "read"), ("x", 1, "settings"), ("h", -1, "bank"))),
+    (4, 1, (("x", 0, "bank"),)),
+)
+HOLD_STOPPED = (
+    (("a", 1, "bank"),),
+    (("x", -1, "bank"),),
+    (("x", 0, "bank"),),
+    (("x", 1, "bank"),),
+    (("x", 2, "bank"),),
+    (("a", 1, "read"), ("x", 0, "settings"), ("h", 0, "bank")),
+)
+
+
+def case_stall_bank_hold(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    s.at(x + 3, 1)
+    s.load_weights(vm.pack_weights(**showers.load_weights()))
+    cal = [(page(m, 0x40 + 4 * w), 0x80808080 + 0x01020304 * (m + w)) for m in range(3) for w in (0, 5, 11)]
+    rounds = StallRounds(s, cal)
+
+    # RUNNING TIMER
+    # Bank writes probe the last cycle of the pending swap, X, the last
+    # cycle of the hold and X + 2. Each round writes a dense bias word, so
+    # the lanes show which bank a stalled write reached.
+    k = s.cursor // CYCLES + 2
+    for r, (phase, bits, probes) in enumerate(HOLD_ROUNDS):
+        rounds.round(CYCLES * k + phase, bits, probes, word=154 + r % 8)
+        k += 12
+    s.stream(x - 5, k, range(s.n_modules), batch_source(s, 64))
+    s.at(k, 2)
+    for w in range(154, 162):
+        s.read(0x400 + 4 * w)
+        s.read(0x800 + 4 * w)
+    require_bx_match(s)
+
+    # STOPPED TIMER
+    # Every cycle counts as a boundary, so the hold ends in a + 5, and after
+    # the first strobe it ends on the boundaries of the running timer.
+    start = k + 4
+    first_high = stopped_start(s, start, start + 14)
+    cycle = first_high + 2
+    for probes in HOLD_STOPPED:
+        rounds.round(cycle, 2, probes, first=CYCLES * (start + 14), word=7)
+        cycle += 16
+    s.cursor = cycle
+    s.read(0x400 + 4 * 7)
+    s.read(0x800 + 4 * 7)
+    start = lead_runs(s, rounds, start + 20, (1, 2, 3, 4, 5, 6), "bank")
+    rounds.require()
+    s.command("Q", start)
+
+
+PENDING_ROUNDS = (
+    (0, 1, (("a", 1, "settings"),)),
+    (2, 1, (("a", 1, "settings"),)),
+    (5, 3, (("a", 1, "settings"),)),
+    (6, 1, (("a", 1, "settings"),)),
+    (8, 1, (("a", 1, "settings"),)),
+    (3, 1, (("x", -2, "settings"),)),
+    (4, 3, (("x", -1, "settings"),)),
+    (1, 1, (("x", 0, "settings"),)),
+    (0, 1, (("a", 1, "read"), ("a", 3, "other"), ("a", 5, "swap"), ("x", -1, "settings"))),
+    (7, 1, (("a", 1, "bank"),)),
+    (2, 3, (("a", 1, "settings"), ("x", 2, "settings"))),
+)
+PENDING_STOPPED = (
+    (("a", 1, "settings"),),
+    (("x", -1, "settings"),),
+    (("x", 0, "settings"),),
+    (("a", 1, "swap"), ("x", 0, "settings")),
+    (("a", 1, "bank"),),
+)
+
+
+def case_stall_settings_pending(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    settings = [(page(0, 0x00), mode_word(1, cal_shift=6)), (G_LATENCY, 9), (page(1, 0x44), 0x90A0B0C0),
+                (page(2, 0x04), quota_word(2, 5, 2)), (G_BCR, 2), (page(0, 0x00), mode_word(1)),
+                (G_LATENCY, 8), (page(2, 0x68), 0x70605040), (G_LINK, 0x333), (page(1, 0x00), mode_word(1, 4, 9))]
+    rounds = StallRounds(s, settings)
+
+    # RUNNING TIMER
+    # The settings writes change the encoder inputs, and the lanes show
+    # whether each one landed before or after the check at X.
+    k = x + 10
+    for phase, bits, probes in PENDING_ROUNDS:
+        rounds.round(CYCLES * k + phase, bits, probes)
+        k += 12
+    s.stream(x - 5, k, range(s.n_modules), batch_source(s, 64))
+    s.at(k, 2)
+    s.read(0x060)
+    s.read(0x064)
+    s.read(page(0, 0x80))
+    s.read(page(1, 0xC4))
+    require_bx_match(s)
+
+    # STOPPED TIMER
+    start = k + 4
+    first_high = stopped_start(s, start, start + 12)
+    cycle = first_high + 2
+    for probes in PENDING_STOPPED:
+        rounds.round(cycle, 1, probes, first=CYCLES * (start + 12))
+        cycle += 16
+    start = lead_runs(s, rounds, start + 18, (1, 2, 3, 4, 5), "settings")
+    rounds.require()
+    s.command("Q", start)
+
+
 def sweep_case(s):
     n, lanes = s.n_modules, s.n_lanes
     encoder = {m: mode_word(1 if 1 + 2 * (m + 1) <= lanes else 0) for m in range(n)}
@@ -1629,6 +1837,8 @@ CASES = {
     "review_t6_frame_at_relock": (3, 7, 63, case_review_t6_frame_at_relock),
     "review_t7_discard_relock": (3, 7, 64, case_review_t7_discard_relock),
     "review_t1_swap_stopped": (3, 7, 65, case_review_t1_swap_stopped),
+    "stall_bank_hold": (3, 7, 66, case_stall_bank_hold),
+    "stall_settings_pending": (3, 7, 67, case_stall_settings_pending),
 }
 for _modules in range(1, 4):
     for _lanes in range(4, 9):

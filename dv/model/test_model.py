@@ -247,13 +247,13 @@ def played(commands, first_strobe=20):
 
 def test_stopped_swap_lands_three_cycles_after_its_access_cycle():
     # SWAP_CMD set up in cycle 10 has its access cycle in 11, so X is cycle 14 and the shadow write set up
-    # in cycle 12 stalls in 13 and completes in 14, seeing the swap already applied.
+    # in cycle 12 stalls in 13 and 14 and completes in 15, after the check at X.
     commands = [at(2, "W", G_LATENCY, 6), at(10, "W", SWAP_CMD, 1), at(12, "W", G_LATENCY, 9),
                 at(15, "R", 0x060), at(17, "R", SWAP_STATUS), at(19, "R", G_LATENCY)]
     model = played(commands)
     swap, write, latency, status, shadow = model.apb_ops[1:]
     assert swap["done"] == 11 and model.swap_cycles == [14] and model.swap_log == [(None, 0)]
-    assert write["stalled"] and write["done"] == 14
+    assert write["stalled"] and write["done"] == 15
     assert latency["rdata"] == 6 and status["rdata"] & 3 == 2 and shadow["rdata"] == 9
 
 
@@ -322,6 +322,36 @@ def test_apb_setup_in_reset_is_not_decoded():
     write, latency, held, read = model.apb_ops
     assert (write["done"], write["err"], latency["rdata"]) == (35, 0, 8)
     assert (held["done"], held["rdata"], read["rdata"]) == (58, 0, 0x56414501)
+
+
+def e_lines(commands, first_strobe=20):
+    model = vm.Model(3, 7)
+    strobes = [("N", k) for k in range(first_strobe)]
+    expect = model.run(strobes + commands + [("Q", first_strobe + 12)])
+    return [line for line in expect if line.startswith(("E ", "# operation"))]
+
+
+def test_completion_cycles_of_stalled_writes():
+    # Access cycle 11 puts X in cycle 14, and the settings write set up in 12 completes in X + 1. With access
+    # cycle 16, X is 19 and the bank write set up in 17 completes in X + 2 = 21, while the read after it
+    # completes in its first access cycle.
+    commands = [at(10, "W", SWAP_CMD, 1), at(12, "W", G_LATENCY, 9), at(15, "W", SWAP_CMD, 2),
+                at(17, "W", 0x400, 5), at(22, "R", 0x400)]
+    assert e_lines(commands[:2]) == ["E 0 1 2", "E 1 1 6"]
+    assert e_lines(commands[2:]) == ["E 0 1 7", "E 1 2 3", "E 2 2 5"]
+
+
+def test_open_completion_cycles_have_no_e_line():
+    # A PSLVERR bank-window write that meets a pending swap, the read that waits for it, and a bank write
+    # within two boundaries of a refused bank swap are left without an E line. The read set up after the
+    # open write has completed is pinned again.
+    stalled = e_lines([at(10, "W", SWAP_CMD, 2), at(12, "W", 0x400 + 4 * 170, 1), at(12, "R", 0x000),
+                       at(30, "R", 0x000)])
+    assert stalled[0] == "E 0 1 2" and stalled[3] == "E 3 3 4"
+    assert stalled[1].startswith("# operation 1 has no E line") and stalled[2].startswith("# operation 2 ")
+    refused = e_lines([at(2, "W", G_LATENCY, 5), at(10, "W", SWAP_CMD, 2), at(13, "W", 0x400, 1),
+                       at(17, "W", 0x400, 2)])
+    assert refused[2].startswith("# operation 2 has no E line") and refused[3] == "E 3 2 0"
 
 
 def test_scrub_pass_counts_three_cycles_after_the_visit():

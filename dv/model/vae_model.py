@@ -482,6 +482,7 @@ class Model:
         self.swap_ticks = 0  # boundaries for the swap rules, every cycle while the timer is stopped
         self.busy_until = -1
         self.bank_stall_until = -1
+        self.refused_hold_until = -1  # the hold that a refused bank swap would give
         self.last_refused = 0
         self.reason = 0
         self.active_bank = 0
@@ -659,6 +660,8 @@ class Model:
             self.raise_irq(IRQ_SWAP_REFUSED)
             self.last_refused = 1
             self.reason = code
+            if self.swap_bits & 2:
+                self.refused_hold_until = self.swap_ticks + 2
             return
         self.last_refused = 0
         latency_new = self.active.latency
@@ -1027,16 +1030,26 @@ class Model:
         self.notes["flip_to_fix"] = max(self.notes["flip_to_fix"], t - flipped_at)
 
     # REGISTERS
-    def stalls(self, addr):
+    def stalls(self, addr, t):
+        # The stall of a pending swap lasts through its boundary X, where the shadow copy is checked.
+        held = self.swap_pending or (bool(self.swap_cycles) and self.swap_cycles[-1] == t)
         page = addr & 0xC00
         if page == 0x400:
-            return self.swap_pending or self.bank_stalled()
+            return held or self.bank_stalled()
         if addr in (0x040, 0x044, 0x048):
-            return self.swap_pending
+            return held
         if 0x100 <= addr < 0x400:
             offset = addr & 0xFF
-            return self.swap_pending and (offset in (0x00, 0x04) or 0x40 <= offset <= 0x6C)
+            return held and (offset in (0x00, 0x04) or 0x40 <= offset <= 0x6C)
         return False
+
+    def shadow_location(self, addr):
+        """A shadow setting or shadow-bank word that exists, as opposed to a PSLVERR address among them."""
+        if addr & 0xC00 == 0x400:
+            return (addr & 0x3FF) >> 2 < BANK_WORDS
+        if 0x100 <= addr < 0x400:
+            return (addr >> 8) - 1 < self.n_modules
+        return True
 
     def bank_read(self, bank, word):
         flips = self.flips[bank][word]
@@ -1194,6 +1207,9 @@ class Model:
                 return
             self.apb_current = op
             op["setup"] = t
+            previous = self.apb_ops[self.apb_next - 1] if self.apb_next else None
+            if previous and previous["open"] and t > op["time"]:
+                op["open"] = "its setup phase waits for operation %d" % previous["index"]
 
             # A setup phase with i_rst_n low is not decoded, so the access
             # returns zero data, no error and has no effect when it completes.
@@ -1215,9 +1231,14 @@ class Model:
                                  "leaves open" % (op["index"], op["setup"]))
             return
         if op["write"] and op["decoded"]:
-            if self.stalls(op["addr"] & 0xFFC):
+            addr = op["addr"] & 0xFFC
+            if self.stalls(addr, t):
                 op["stalled"] = True
+                if not self.shadow_location(addr):
+                    op["open"] = "a PSLVERR write to a shadow address that meets a stall"
                 return
+            if addr & 0xC00 == 0x400 and self.swap_ticks < self.refused_hold_until:
+                op["open"] = "a bank write within two boundaries of a refused bank swap"
             self.check_loose(t, op)
             op["rdata"], op["err"] = self.access(t, op["addr"], True, op["data"])
         op["done"] = t
@@ -1271,7 +1292,7 @@ class Model:
                 self.apb_ops.append({"time": CYCLES * command[1] + command[2], "write": write,
                                      "addr": command[3], "data": command[4] if write else 0,
                                      "mask": 0 if write else (command[4] if len(command) > 4 else 0xFFFFFFFF),
-                                     "index": len(self.apb_ops), "stalled": False})
+                                     "index": len(self.apb_ops), "stalled": False, "open": None})
             elif kind == "B":
                 bcr_pins.append(CYCLES * command[1] + command[2])
             elif kind in ("U", "V"):
@@ -1495,6 +1516,10 @@ class Model:
             else:
                 mask = op["mask"]
                 lines.append("A %d %08x %08x %d" % (op["index"], op["rdata"] & mask, mask, op["err"]))
+            if op["open"]:
+                lines.append("# operation %d has no E line, %s" % (op["index"], op["open"]))
+            else:
+                lines.append("E %d %d %d" % (op["index"], op["done"] // CYCLES, op["done"] % CYCLES))
         for indices, total in self.sums:
             lines.append("C %d %s" % (total, " ".join(str(i) for i in indices)))
         return lines

@@ -137,6 +137,7 @@ module vae_tb
   logic [31:0] expect_apb_data[int];
   logic [31:0] expect_apb_mask[int];
   logic expect_apb_error[int];
+  longint expect_apb_done[int];  // E lines, cycle from crossing 0 phase 0
   int slot_map_at[int][MAX_MODULES];
   int flood_module[int];
   int fixed_expected[int];
@@ -144,6 +145,7 @@ module vae_tb
   int sum_total[$];
   int sum_operations[$][$];
   logic [31:0] apb_read_data[int];
+  longint apb_start_of[int];
   int apb_issued;
 
   // RESULTS
@@ -151,6 +153,9 @@ module vae_tb
   int unsigned relocks_compared;
   int unsigned words_compared;
   int unsigned apb_compared;
+  int unsigned apb_cycles_compared;
+  int unsigned apb_cycles_open;
+  int unsigned apb_cycles_moved;
   int unsigned records_compared;
   int unsigned mismatches;
   int unsigned receiver_errors;
@@ -406,6 +411,7 @@ module vae_tb
             good &= read_hex(entry.tokens[4], "data", entry.line, value);
             operation.data = value[31:0];
           end
+          apb_start_of[apb_issued] = index;
           apb_issued++;
           if (good) apb_queue.push_back(operation);
         end
@@ -465,7 +471,7 @@ module vae_tb
       end
       good &= read_int(tokens[1], "first field", line_number, crossing);
       if (!good) continue;
-      if (!(tokens[0] inside {"A", "C"}) && (crossing < 0 || crossing > last_crossing)) begin
+      if (!(tokens[0] inside {"A", "C", "E"}) && (crossing < 0 || crossing > last_crossing)) begin
         tb_error($sformatf("expect line %0d: crossing %0d outside the case", line_number, crossing));
         continue;
       end
@@ -520,6 +526,17 @@ module vae_tb
           expect_apb_data[crossing] = value[31:0];
           expect_apb_mask[crossing] = mask[31:0];
           expect_apb_error[crossing] = err != 0;
+        end
+        "E": begin
+          int done_crossing;
+          int done_phase;
+          if (tokens.size() != 4 || !read_int(tokens[2], "crossing", line_number, done_crossing) ||
+              !read_int(tokens[3], "phase", line_number, done_phase) || done_phase < 0 ||
+              done_phase >= int'(PHASES)) begin
+            tb_error($sformatf("expect line %0d: bad E line", line_number));
+            continue;
+          end
+          expect_apb_done[crossing] = longint'(done_crossing) * longint'(PHASES) + longint'(done_phase);
         end
         "M": begin
           if (tokens.size() != 2 + N_MODULES) begin
@@ -977,7 +994,43 @@ module vae_tb
         mismatch($sformatf("APB operation %0d: PRDATA %08h, expected %08h under mask %08h",
                            result.index, result.rdata, expect_apb_data[result.index],
                            expect_apb_mask[result.index]));
+      if (!expect_apb_done.exists(result.index)) begin
+        apb_cycles_open++;
+      end else if (result.setup != expected_setup(result.index)) begin
+        apb_cycles_moved++;
+      end else begin
+        longint seen = result.done - longint'(PREROLL_CYCLES);
+        longint wanted = expect_apb_done[result.index];
+        apb_cycles_compared++;
+        if (seen != wanted)
+          mismatch($sformatf("APB operation %0d: PREADY in crossing %0d phase %0d, expected in crossing %0d phase %0d",
+                             result.index, crossing_of(seen), phase_of(seen), crossing_of(wanted),
+                             phase_of(wanted)));
+      end
     end
+  endfunction
+
+  // The E lines hold only where the setup phase is the model's, so an access
+  // that an earlier late one has pushed back is counted apart and not
+  // reported again. An operation without an E line never delays the next
+  // one in the model, or that one would have no E line either.
+  function automatic longint expected_setup(int index);
+    longint setup = apb_start_of[index];
+    if (index > 0 && expect_apb_done.exists(index - 1)) begin
+      longint free = expect_apb_done[index-1] + longint'(PREROLL_CYCLES) + 1;
+      if (free > setup) setup = free;
+    end
+    return setup;
+  endfunction
+
+  // Cycles before crossing 0 belong to crossing -1 and below.
+  function automatic longint crossing_of(longint index);
+    longint phases = longint'(PHASES);
+    return index >= 0 ? index / phases : -((phases - 1 - index) / phases);
+  endfunction
+
+  function automatic longint phase_of(longint index);
+    return index - crossing_of(index) * longint'(PHASES);
   endfunction
 
   // OUTPUTS AFTER A RESET EDGE
@@ -1066,6 +1119,8 @@ module vae_tb
                            apb_queue.size() + int'(apb_busy)));
       foreach (expect_apb_error[i])
         if (i >= apb_issued) tb_error($sformatf("A line for APB operation %0d, which is never issued", i));
+      foreach (expect_apb_done[i])
+        if (i >= apb_issued) tb_error($sformatf("E line for APB operation %0d, which is never issued", i));
       foreach (sum_total[i]) begin
         longint total = 0;
         bit complete = 1'b1;
@@ -1105,6 +1160,8 @@ module vae_tb
       end
     end
     if (relocks_compared != 0) $display("NOTE %0d relock boundaries checked", relocks_compared);
+    $display("NOTE %0d APB completion cycles compared, %0d without an E line, %0d moved by an earlier access",
+             apb_cycles_compared, apb_cycles_open, apb_cycles_moved);
     if (records_compared != 0 || records_cut != 0)
       $display("NOTE receiver: %0d records compared, %0d cut by a flagged truncation", records_compared,
                records_cut);
