@@ -48,7 +48,7 @@ UNIT_TOP_cfg = vae_cfg
 # and the dense slice decoder.
 UNIT_TOP_sched_ring = vae_ring
 UNIT_TOP_sched_tbuf = vae_tbuf
-UNIT_TOP_sched_alloc = vae_alloc
+UNIT_TOP_sched_alloc = vae_alloc_slice
 UNIT_TOP_sched_format = vae_format
 UNIT_TOP_dense_column = vae_dense_slice
 UNIT_TOP_cfg_wbank = vae_wbank
@@ -60,6 +60,7 @@ UNIT_TOP_cfg_wbank_set = vae_wbank_set
 UNIT_TOP_cfg_wbank_dense = vae_wbank_dense
 UNIT_FILES_timer_health = $(SYN_DIR)/vae_timer_health.sv
 UNIT_FILES_dense_column = $(SYN_DIR)/vae_dense_slice.sv
+UNIT_FILES_sched_alloc = $(SYN_DIR)/vae_alloc_slice.sv
 
 UNIT_PARAMS_input = N_MODULES 1
 UNIT_PARAMS_sched = N_MODULES 1 N_LANES 4

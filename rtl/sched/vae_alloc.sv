@@ -74,52 +74,126 @@ module vae_alloc
   logic [MOD_W-1:0] ptr_q;
 
   // SCAN
-  // Per descriptor: pending, dropped by deadline or mode leave, eligible.
+  // Per descriptor: pending, dropped by deadline or mode leave, eligible. The mode check of
+  // eligibility is applied last, to the sum and the candidates.
   logic [N_MODULES-1:0][DESCRIPTORS-1:0] pending;
   logic [N_MODULES-1:0][DESCRIPTORS-1:0] drop;
-  logic [N_MODULES-1:0][DESCRIPTORS-1:0] eligible;
   logic [N_MODULES-1:0][ELIG_W-1:0] elig_words;
   logic [N_MODULES-1:0][CANDIDATES-1:0][DESC_W-1:0] cand_index;
   logic [N_MODULES-1:0][CANDIDATES-1:0] cand_valid;
+
+  logic [N_MODULES-1:0][DESCRIPTORS-1:0] ready;  // eligible before the mode check
+  logic [N_MODULES-1:0][DESCRIPTORS-1:0][DESC_W-1:0] position;
+  logic [N_MODULES-1:0][DESC_W:0] pending_count;
+
+  // The word sum matters only up to POOL_MAX, so each node of its tree keeps the low bits and a
+  // flag for a sum of 1 << SUM_LOW_W or more, to keep the adders short.
+  localparam int unsigned SUM_LOW_W = $clog2(POOL_MAX + 1);
+
+  function automatic logic [SUM_LOW_W:0] add_words(input logic [SUM_LOW_W:0] a,
+                                                   input logic [SUM_LOW_W:0] b);
+    logic [SUM_LOW_W:0] low;
+    low = {1'b0, a[SUM_LOW_W-1:0]} + {1'b0, b[SUM_LOW_W-1:0]};
+    return {a[SUM_LOW_W] | b[SUM_LOW_W] | low[SUM_LOW_W], low[SUM_LOW_W-1:0]};
+  endfunction
 
   always_comb begin
     for (int m = 0; m < N_MODULES; m++) begin
       logic [QUEUE_W-1:0] count;
       logic leave;
       logic [8:0] total;
-      logic [DESCRIPTORS-1:0] rotated;
-      logic [QUEUE_W-1:0] seen;
+      logic [SUM_LOW_W:0] words[2*DESCRIPTORS-1];
+      logic [DESC_W:0] ones[2*DESCRIPTORS-1];
 
       count = i_tail[m] - i_head[m];
       leave = was_threshold_q[m] && !taking_part[m];
-      total = '0;
       for (int i = 0; i < DESCRIPTORS; i++) begin
-        logic [DESC_W-1:0] position;
-        logic expired;
-        position = DESC_W'(i) - i_head[m][DESC_W-1:0];
-        pending[m][i] = (QUEUE_W'(position) < count) && (i_desc[m][i].remaining != '0);
-        expired = $signed(i_desc[m][i].deadline - building) < 0;
-        drop[m][i] = pending[m][i] && (expired || leave);
-        eligible[m][i] = pending[m][i] && !drop[m][i] && taking_part[m] &&
-            ($signed(building - i_desc[m][i].crossing) >= $signed(CROSS_W'(ELIGIBLE_AFTER)));
-        if (eligible[m][i]) total = total + 9'(i_desc[m][i].remaining);
+        crossing_t slack;
+        crossing_t age;
+        position[m][i] = DESC_W'(i) - i_head[m][DESC_W-1:0];
+        pending[m][i] = (QUEUE_W'(position[m][i]) < count) && (i_desc[m][i].remaining != '0);
+        // The + 1 of the building crossing is moved to the descriptor side, so that the
+        // crossing input passes one adder only.
+        slack = (i_desc[m][i].deadline - CROSS_W'(1)) - i_crossing;
+        age = i_crossing + (CROSS_W'(1) - i_desc[m][i].crossing);
+        drop[m][i] = pending[m][i] && (slack[CROSS_W-1] || leave);
+        ready[m][i] = pending[m][i] && !slack[CROSS_W-1] &&
+            ($signed(age) >= $signed(CROSS_W'(ELIGIBLE_AFTER)));
       end
-      elig_words[m] = (total > 9'(POOL_MAX)) ? ELIG_W'(POOL_MAX + 1) : ELIG_W'(total);
 
-      // first eligible records in queue order
-      for (int o = 0; o < DESCRIPTORS; o++) begin
-        rotated[o] = eligible[m][i_head[m][DESC_W-1:0]+DESC_W'(o)];
+      // sums as balanced trees, node n adds nodes 2n + 1 and 2n + 2
+      for (int i = 0; i < DESCRIPTORS; i++) begin
+        words[DESCRIPTORS-1+i] = ready[m][i] ? {
+          |i_desc[m][i].remaining[RECORD_WORDS_W-1:SUM_LOW_W],
+          i_desc[m][i].remaining[SUM_LOW_W-1:0]
+        } : '0;
+        ones[DESCRIPTORS-1+i] = (DESC_W + 1)'(pending[m][i]);
       end
-      cand_index[m] = '0;
-      cand_valid[m] = '0;
-      seen = '0;
-      for (int o = 0; o < DESCRIPTORS; o++) begin
-        if (rotated[o] && (seen < QUEUE_W'(CANDIDATES))) begin
-          cand_index[m][seen[CAND_W-1:0]] = i_head[m][DESC_W-1:0] + DESC_W'(o);
-          cand_valid[m][seen[CAND_W-1:0]] = 1'b1;
+      for (int n = DESCRIPTORS - 2; n >= 0; n--) begin
+        words[n] = add_words(words[2*n+1], words[2*n+2]);
+        ones[n]  = ones[2*n+1] + ones[2*n+2];
+      end
+      pending_count[m] = ones[0];
+      if (!taking_part[m]) total = '0;
+      else if (words[0][SUM_LOW_W]) total = 9'(1 << SUM_LOW_W);
+      else total = 9'(words[0][SUM_LOW_W-1:0]);
+      elig_words[m] = (total > 9'(POOL_MAX)) ? ELIG_W'(POOL_MAX + 1) : ELIG_W'(total);
+    end
+  end
+
+  // QUEUE ORDER
+  // Each ready descriptor counts the ready ones ahead of it in the queue, up to CANDIDATES. The
+  // counts are thermometer codes (bit k set when the count is above k) added in a tree.
+  function automatic logic [CANDIDATES-1:0] add_counts(input logic [CANDIDATES-1:0] a,
+                                                       input logic [CANDIDATES-1:0] b);
+    logic [CANDIDATES:0] a_reach;
+    logic [CANDIDATES:0] b_reach;
+    a_reach = {a, 1'b1};
+    b_reach = {b, 1'b1};
+    add_counts = '0;
+    for (int k = 0; k < CANDIDATES; k++) begin
+      for (int x = 0; x <= k + 1; x++) begin
+        add_counts[k] = add_counts[k] | (a_reach[x] & b_reach[k+1-x]);
+      end
+    end
+  endfunction
+
+  logic [N_MODULES-1:0][DESCRIPTORS-1:0][CANDIDATES-1:0] ahead;
+
+  for (genvar m = 0; m < N_MODULES; m++) begin : g_order
+    for (genvar i = 0; i < DESCRIPTORS; i++) begin : g_desc
+      logic [CANDIDATES-1:0] node[2*DESCRIPTORS-1];
+
+      always_comb begin
+        for (int j = 0; j < DESCRIPTORS; j++) begin
+          node[DESCRIPTORS-1+j] = CANDIDATES'(ready[m][j] && (position[m][j] < position[m][i]));
         end
-        seen = seen + QUEUE_W'(rotated[o]);
+        for (int n = DESCRIPTORS - 2; n >= 0; n--) node[n] = add_counts(node[2*n+1], node[2*n+2]);
       end
+
+      assign ahead[m][i] = node[0];
+    end
+  end
+
+  // first eligible records in queue order
+  always_comb begin
+    for (int m = 0; m < N_MODULES; m++) begin
+      logic [CANDIDATES-1:0][DESC_W-1:0] index;
+      logic [CANDIDATES-1:0] found;
+      index = '0;
+      found = '0;
+      for (int i = 0; i < DESCRIPTORS; i++) begin
+        logic [CANDIDATES:0] reach;
+        reach = {ahead[m][i], 1'b1};
+        for (int k = 0; k < CANDIDATES; k++) begin
+          if (ready[m][i] && reach[k] && !reach[k+1]) begin
+            index[k] = index[k] | DESC_W'(i);
+            found[k] = 1'b1;
+          end
+        end
+      end
+      cand_index[m] = taking_part[m] ? index : '0;
+      cand_valid[m] = taking_part[m] ? found : '0;
     end
   end
 
@@ -340,11 +414,11 @@ module vae_alloc
   always_comb begin
     for (int m = 0; m < N_MODULES; m++) begin
       logic [LIST_W-1:0] bound[CANDIDATES];
-      logic [LIST_W-1:0] running;
-      running = '0;
-      for (int k = 0; k < CANDIDATES; k++) begin
-        running  = running + LIST_W'(record_q[m][k].remaining);
-        bound[k] = running;
+
+      // running sums as a parallel prefix
+      for (int k = 0; k < CANDIDATES; k++) bound[k] = LIST_W'(record_q[m][k].remaining);
+      for (int span = 1; span < CANDIDATES; span = span * 2) begin
+        for (int k = CANDIDATES - 1; k >= span; k--) bound[k] = bound[k] + bound[k-span];
       end
       first_start_d[m] = '0;
       for (int w = POOL_MAX - 1; w >= 0; w--) begin
@@ -475,21 +549,32 @@ module vae_alloc
 
   always_comb begin
     for (int m = 0; m < N_MODULES; m++) begin
+      logic [CANDIDATES-1:0][POOL_MAX-1:0] sent;
       logic [CANDIDATES-1:0][RECORD_WORDS_W-1:0] taken;
-      taken = '0;
+      sent = '0;
       head0_sent[m] = 1'b0;
       for (int w = 0; w < POOL_MAX; w++) begin
         if ((w < 32'(work_q[m].granted)) && (words_q[m][w].kind != TH_NONE)) begin
-          taken[words_q[m][w].record] = taken[words_q[m][w].record] + RECORD_WORDS_W'(1);
+          sent[words_q[m][w].record][w] = 1'b1;
           if (words_q[m][w].kind == TH_HEAD0) head0_sent[m] = 1'b1;
         end
       end
+
+      // word counts and their subtraction as balanced trees
+      for (int k = 0; k < CANDIDATES; k++) begin
+        logic [RECORD_WORDS_W-1:0] ones[2*POOL_MAX-1];
+        for (int w = 0; w < POOL_MAX; w++) ones[POOL_MAX-1+w] = RECORD_WORDS_W'(sent[k][w]);
+        for (int n = POOL_MAX - 2; n >= 0; n--) ones[n] = ones[2*n+1] + ones[2*n+2];
+        taken[k] = ones[0];
+      end
       for (int i = 0; i < DESCRIPTORS; i++) begin
-        o_commit_remaining[m][i] = drop_q[m][i] ? '0 : i_desc[m][i].remaining;
+        logic [RECORD_WORDS_W-1:0] part[2*CANDIDATES-1];
         for (int k = 0; k < CANDIDATES; k++) begin
-          if (cand_valid_q[m][k] && (cand_index_q[m][k] == DESC_W'(i)))
-            o_commit_remaining[m][i] = o_commit_remaining[m][i] - taken[k];
+          part[CANDIDATES-1+k] = (cand_valid_q[m][k] && (cand_index_q[m][k] == DESC_W'(i)))
+              ? taken[k] : '0;
         end
+        for (int n = CANDIDATES - 2; n >= 0; n--) part[n] = part[2*n+1] + part[2*n+2];
+        o_commit_remaining[m][i] = (drop_q[m][i] ? '0 : i_desc[m][i].remaining) - part[0];
       end
       cut_now[m] = cut_pending_q[m] || truncated_q[m];
     end
@@ -563,13 +648,18 @@ module vae_alloc
   assign o_seu_global = work_ctrl_mismatch || extra_mismatch || ptr_mismatch;
 
   // TRUNCATION COUNT
+  // Both counts are summed from registers ahead, so the flush, phase and write drop enter only
+  // at the last adder.
   always_comb begin
     for (int m = 0; m < N_MODULES; m++) begin
-      o_trunc[m] = (DESC_W + 1)'(i_write_drop[m]);
-      for (int i = 0; i < DESCRIPTORS; i++) begin
-        if (i_flush && pending[m][i]) o_trunc[m] = o_trunc[m] + (DESC_W + 1)'(1);
-        if (at_commit && drop_q[m][i]) o_trunc[m] = o_trunc[m] + (DESC_W + 1)'(1);
-      end
+      logic [DESC_W:0] ones[2*DESCRIPTORS-1];
+      logic [DESC_W:0] flushed;
+      logic [DESC_W:0] dropped;
+      for (int i = 0; i < DESCRIPTORS; i++) ones[DESCRIPTORS-1+i] = (DESC_W + 1)'(drop_q[m][i]);
+      for (int n = DESCRIPTORS - 2; n >= 0; n--) ones[n] = ones[2*n+1] + ones[2*n+2];
+      flushed = i_flush ? pending_count[m] : '0;
+      dropped = at_commit ? ones[0] : '0;
+      o_trunc[m] = flushed + dropped + (DESC_W + 1)'(i_write_drop[m]);
     end
   end
 
