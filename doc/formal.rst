@@ -24,42 +24,60 @@ A proof in bmc mode is bounded, and its depth is the number of clock cycles from
      - ``bank_swap``
      - prove, k-induction depth 8, smtbmc with Yices
      - N_MODULES 1, weight storage replaced by an empty stand-in that cannot reach the bank pointer
-     - 6 s
+     - 5 s
    * - fixed slots are never displaced: the slot map depends only on the output-side settings
      - ``sched_slots``
      - prove, k-induction depth 4, smtbmc with Yices
      - N_MODULES 2, N_LANES 5
-     - 92 s
+     - 19 s
    * - every unmasked module gets its guaranteed words each crossing (a[m] >= min(g, E)), grants stay within cap and eligible words, and the pool is kept full
      - ``sched_guarantee``
      - prove, k-induction depth 6, smtbmc with Bitwuzla, and two covers at depth 8
      - N_MODULES 2, N_LANES 5
-     - 176 s
+     - 357 s, covers 45 s
+   * - the scan picks the first ready records in queue order and they hold at least min(E, 7) words, and every word of a send list names the record and kind that the fetched records give
+     - ``sched_scan``
+     - prove, k-induction depth 1 (every state of the scan phase), smtbmc with Bitwuzla
+     - N_MODULES 1, N_LANES 4, with sixteen and with four descriptor slots
+     - 44 s with sixteen slots, 4 s with four
    * - buffer pointers never leave their module's region, and writes land only in free space
      - ``sched_region``
-     - bmc, depth 27 (three crossings), smtbmc with Bitwuzla, and depth 90 under ``make formal-deep``
-     - N_MODULES 2
-     - 203 s, deep not finished
+     - prove, k-induction depth 1, smtbmc with Bitwuzla, with four descriptor slots, and bmc depth 27 (three crossings) with sixteen, depth 90 under ``make formal-deep``
+     - N_MODULES 2, and N_MODULES 1 with four slots
+     - 42 s and 29 s with four slots (N_MODULES 2 and 1), 155 s with sixteen, deep not finished
    * - no threshold word is lost or duplicated except by a flagged truncation (pushed = sent + dropped + queued, every drop counted)
      - ``sched_words``
-     - bmc, depth 36 (four crossings), smtbmc with Bitwuzla, and depth 90 under ``make formal-deep``
+     - prove, k-induction depth 1, smtbmc with Bitwuzla, with four descriptor slots, and bmc depth 36 (four crossings) with sixteen, depth 90 under ``make formal-deep``
      - N_MODULES 1, N_LANES 4, fixed-record rings and lane formatter replaced by empty stand-ins
-     - 308 s, deep not finished
+     - 261 s with four slots, 107 s with sixteen, deep not finished
 
-The times are wall-clock times of one ``make formal`` run with three jobs on the shared build machine, so they move with its load.
-``sched_slots`` was timed alone in a later run, after its harness followed the formatter's lane register, which a relock flush clears.
+The times are wall-clock times of one ``make formal`` run with two jobs on the shared build machine, so they move with its load, and a proof with several tasks runs them one after another.
+The run took about 10 minutes, and the seven proofs used about 20 CPU minutes.
+``sched_guarantee`` took 176 s in the run before, which read the allocator before its scan was rebuilt as balanced trees.
+The harness of ``sched_slots`` follows the formatter's lane register, which a relock flush clears.
 Its harness assumes that a flush falls only on phase 0 and never right after the last phase, because the timer flushes only at a relock boundary.
-``sched_guarantee``, ``sched_region`` and ``sched_words`` were timed in a later ``make formal`` run with one job, after the changes described under Induction attempts (all six proofs in 12 minutes).
 The deep figures are from ``make formal-deep``, which is not part of ``make ci``.
 
-The scheduler harnesses assume only facts that the other units guarantee, each stated in a comment in the harness: the beat schedule of the threshold stream, settings that pass the swap checks, and records stored back to back.
-The last of these is checked by ``sched_region`` to its depth, in a buffer environment that contains those of the other two proofs.
-``sched_guarantee`` is therefore complete only relative to this assumption, which is itself proved to 27 cycles in ``make formal`` (45 in the unfinished deep run below).
+The scheduler harnesses assume the beat schedule of the threshold stream, settings that pass the swap checks and change only at phase 0, and a flush only at a crossing boundary, which the other units guarantee (each stated in a comment in the harness).
+The facts that one scheduler proof takes from another are discharged as follows:
+
+- The queue shape (records back to back in the used part of the region, none above 48 entries, at most the oldest one part-sent) is checked by ``sched_region``. The four-slot tasks of ``sched_scan`` and ``sched_words`` assume it at the sizes of the four-slot tasks of ``sched_region``, where it is complete. ``sched_guarantee`` and the sixteen-slot task of ``sched_scan`` assume it with sixteen slots, where it is proved to 27 cycles.
+- The commit rule (a commit only takes words away, and only the oldest record that keeps words may be part-sent) is assumed by ``sched_region`` and checked by ``sched_words`` in both of its tasks.
+- The scan results at the scan phase and the send list at the plan phase are assumed by the four-slot task of ``sched_words`` and checked by the four-slot task of ``sched_scan``, at the same sizes.
+
+``sched_region`` and ``sched_words`` take facts from each other.
+This is sound, because the shape in a cycle depends only on commits in earlier cycles, and the commit rule in a cycle is proved from the shape up to that cycle, so an induction over the cycles gives both.
+The buffer's environment in ``sched_region`` contains the one in ``sched_words`` (any commit cycle, any flush, any tag crossing).
+
+The four-slot tasks read a copy of the package with DESCRIPTORS 4 and DESC_W 2, which ``run.sh`` writes from ``vae_pkg.sv`` and checks before the run.
+The buffer and the allocator hold the same logic at both sizes, because every descriptor index is taken modulo DESCRIPTORS with one wrap bit, and no rule depends on the number of slots except that a full queue refuses a record.
+We take the four-slot proofs as the unbounded argument for sixteen slots.
+That step is an argument and not a proof, so the sixteen-slot bmc tasks stay in ``make formal``.
 
 Scheduler invariants
 --------------------
 
-``sched_guarantee``, ``sched_region`` and ``sched_words`` read the RTL with its own assertions removed (``delete t:$check`` on the ``vae_*`` sources), so each harness states every fact that its proof checks.
+``sched_guarantee``, ``sched_region``, ``sched_words`` and ``sched_scan`` read the RTL with its own assertions removed (``delete t:$check`` on the ``vae_*`` sources), so each harness states every fact that its proof checks.
 The register and voter assertions are proved by ``tmr_voter``.
 Note that read_slang checks a clocked assertion one cycle after the cycle it samples, so an RTL assertion cannot serve as the hypothesis of an induction step of length one.
 
@@ -68,8 +86,10 @@ Along with its property, each harness checks these invariants in every cycle:
 - ``sched_region`` (``fv_queue_check``): an empty queue has equal pointers, the head record starts at the read pointer, and queued records lie back to back up to the write pointer, each inside the used part of the region, with at most 48 entries and no more words left than its size gives. Only the oldest record with words left is part-sent. Within a record, the running entry count before slot cycle k is at most 16k.
 - ``sched_guarantee`` (``fv_alloc_check``): both round-robin pointers name a module. From the plan phase to the commit the grants and the rest add up to the pool, every grant lies between min(g, E) and the limit, and the limit and the fetched records match their sources. No crossing needs more than two extra reads.
 - ``sched_guarantee`` (harness): the eligible word count of the allocator equals the harness's own demand count, saturated at 8, in every cycle, because both are taken from the same queue at phase 0. From the phase after the fill to the commit, either no rest is left or every module holds exactly its limit. These two close the induction step.
-- ``sched_words``: records wait in input-crossing order, 2 to 21 crossings older than the crossing being built, with a deadline 10 to 20 crossings after their input crossing, and the head record is at most one crossing past its deadline. The writer bound of ``sched_region`` is checked here as well.
-- All three: no triplicated register has differing copies. This holds only because no upset is injected in a proof, so it has no RTL twin.
+- ``sched_words``, four-slot task: every record with words left has a deadline 10 to 20 crossings after its input crossing, lies 2 to 21 crossings behind the crossing being built and at most one crossing past its deadline, and from the fetch phase on is not past its deadline unless the scan marked it for a drop. The records pushed in the current crossing, which the harness counts, are the last ones in the queue, and every other record is at least 3 crossings old.
+- ``sched_words``, four-slot task: from the fetch phase to the commit the scan registers pass the checks of ``sched_scan`` against the current queue, the fetched records and the limit match their sources, and no grant exceeds the limit. After the plan phase the send list passes the checks of ``sched_scan`` against the fetched records.
+- ``sched_words``, four-slot task: at the commit every queued record keeps exactly its words less a drop and less the words that the send-list rule takes from it, the records ahead of the new head keep none, the words taken add up to the grant, and the words that leave add up to the grant and the drops. The sixteen-slot task checks only the property and the commit rule.
+- ``sched_region``, ``sched_guarantee`` and ``sched_words``: no triplicated register has differing copies. This holds only because no upset is injected in a proof, so it has no RTL twin.
 
 The property of ``sched_words`` is checked against the word account that ``vae_sched`` keeps for simulation, so the proof and the simulations share one account.
 The harness instantiates ``vae_sched`` and reads it with ``--no-synthesis-define``, because the account sits in a block that synthesis leaves out.
@@ -80,6 +100,7 @@ The harness keeps only its own count of dropped records, because the RTL checks 
 The RTL states the same invariants as concurrent assertions (``a_back_to_back``, ``a_record_inside``, ``a_queue_age``, ``a_pool_account`` and their neighbours in ``vae_tbuf``, ``vae_sched`` and ``vae_alloc``).
 It also states three that an induction step needs but that are too costly to check at depth: the scan registers equal a scan of the current queue (``a_scan_current``), the send lists equal what the fetched records give (``a_plan_current``), and the first four eligible records hold at least the words that can be granted (``a_list_cover``).
 The scheduler unit testbench checks all of them.
+The proofs do not need them in that form any more: ``sched_scan`` checks the scan and the send list in the cycle they are loaded, and ``sched_words`` carries weaker facts from there to the commit.
 
 Induction attempts
 ------------------
@@ -108,11 +129,10 @@ Steps up to length 8 fail, and the counterexample starts in mid-crossing from sc
 Length 9, the first that reaches back to the scan of the crossing, was still open after 24 minutes.
 Closing it needs the scan, fetch and plan registers tied to the queue, which are the costly invariants.
 
-These two proofs therefore stay in bmc mode (see ``weakness:bounded-proofs`` in Known issues).
-Their CI harnesses leave out the three costly invariants, and ``sched_words`` leaves the queue and allocator invariants to the other two proofs.
-The CI depths keep each at about five minutes, because ``make formal`` is part of the CI run with its half-hour aim.
+With sixteen slots these two proofs therefore stay in bmc mode (see ``weakness:bounded-proofs`` in Known issues).
+Their sixteen-slot tasks leave out the three costly invariants, and the CI depths keep ``make formal`` near its time, because it is part of the CI run with its half-hour aim.
 ``make formal-deep`` runs both to 90 cycles, one record lifetime at the smallest L (L + 4 = 10 crossings).
-Its first run did not finish, so it is no pass.
+Its first run, with the harnesses of that time, did not finish, so it is no pass.
 Both proofs ran side by side on the shared machine and were stopped after about an hour:
 
 - ``sched_region`` had covered 45 cycles (five crossings) after 56 minutes, and each further cycle took three to four minutes;
@@ -120,3 +140,20 @@ Both proofs ran side by side on the shared machine and were stopped after about 
 
 No assertion failed in the steps that were checked.
 At the growth seen, 90 cycles would need several hours for each, so ``make formal-deep`` is meant for an otherwise idle machine.
+
+Four-slot proofs
+----------------
+
+The next attempts on the sixteen-slot harnesses did not decide either:
+
+- abc pdr on ``sched_region`` with single-copy register stand-ins and all properties folded into one output had reached frame 20 after 12 minutes without converging (frame 29 after 25 minutes with N_MODULES 1), and both runs were stopped.
+- abc bmc3 on the same model reached 31 cycles in four minutes and then slowed below smtbmc. The single-copy stand-ins did not shorten the smtbmc run either (27 cycles in about three minutes with and without them).
+- The ``sched_region`` step of length 1 with eight slots was still open after five minutes.
+- ``sched_words`` with the queue shape and the scan results assumed, and without the commit account below, left the step open after ten minutes.
+
+With four slots the ``sched_region`` step of length 1 closes in under a minute, with the harness otherwise unchanged.
+For ``sched_words`` we split the step by phase, with an assumption that held the phase to one transition.
+Every transition but the commit closed in seconds, and the commit closed once the harness stated the account of the commit per record (the words taken by the send-list rule, the words kept and the words that leave).
+The complete step then closes in about four minutes, with the RTL's own triplicated registers.
+A cover run of the four-slot harness (outside ``make formal``) reached a commit with words sent, a drop, and a queue with words left after a commit within 22 cycles, so its assumptions leave the account reachable.
+

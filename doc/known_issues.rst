@@ -24,7 +24,7 @@ Failing tests
 Weaknesses
 ----------
 
-- ``weakness:bounded-proofs``: two of the six proofs are still bounded, at reduced sizes: ``sched_region`` to 27 cycles (three crossings) and ``sched_words`` to 36 (four) in ``make formal``, about three and five minutes. ``make formal-deep`` takes both to 90 cycles, one record lifetime at the smallest L, and stays out of ``make ci`` because of its run time. Its first run was stopped after about an hour without finishing, with ``sched_region`` covered to 45 cycles and ``sched_words`` to 55, so the deep target is not a pass. k-induction with strengthening invariants did not decide a step of either (see Proofs). ``sched_guarantee`` is complete, but it assumes that queued records lie back to back, and that assumption is proved by ``sched_region`` only to its depth. Longer record lifetimes are covered only by the concurrent twins of the properties and invariants in simulation.
+- ``weakness:bounded-proofs``: with sixteen descriptor slots, the size of the design, ``sched_region`` and ``sched_words`` are still bounded, to 27 cycles (three crossings) and 36 (four) in ``make formal``. Both are complete with four slots (k-induction, ``sched_words`` with the scan facts that ``sched_scan`` proves at that size). We take the four-slot proofs as the argument for sixteen, because the queue logic takes every descriptor index modulo the number of slots, but that step is not itself proved (see Proofs). ``make formal-deep`` takes the sixteen-slot tasks to 90 cycles, one record lifetime at the smallest L, and stays out of ``make ci`` because of its run time. Its first run, with the harnesses of that time, was stopped after about an hour without finishing, with ``sched_region`` covered to 45 cycles and ``sched_words`` to 55, so the deep target is not a pass. ``sched_guarantee`` runs with sixteen slots and assumes that queued records lie back to back, which ``sched_region`` proves at that size only to its depth. With sixteen slots, longer record lifetimes are covered only by the concurrent twins of the properties and invariants in simulation.
 - ``weakness:sched-model``: the scheduler's unit testbench model was written by the scheduler's designer from the specification, so it is not independent of the RTL's reading. The top-level reference model is independent and agrees with the design on every top-level case.
 - ``weakness:discard-relock-timing``: the specification places a fixed discard of an L decrease anywhere within L_old crossings after X. The model counts each one when its due crossing is allocated, so the count after a relock between X + L_new - 1 and X + L_old - 1 follows that choice and is not a rule of the specification. ``review_t7_discard_relock`` puts its relocks at X and X + 1, where the model expects no count and the design agrees.
 - ``weakness:timing-margin``: ``make synth`` meets setup at WC with +4.0 ps before placement. The worst paths run from the strobe port register (``u_port``) through the relock multiplexer of the timer phase into the allocator scan registers of the scheduler (``u_sched/u_alloc.g_scan``). Placement and wires will lengthen them, and no layout contains that path, because the whole design is not laid out and the ``sched_alloc`` slice does not hold the timer. If a layout of the path misses, the allocator can decode its scan phases a cycle early from the timer's next phase and register them.

@@ -17,8 +17,8 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 # starts before these, because its time is not known yet.
 LONGEST_FIRST = {
     "unit": ["cfg", "sched", "input", "encoder", "select", "secded", "health", "timer", "tmr"],
-    "formal": ["sched_words", "sched_region", "sched_guarantee", "sched_slots", "bank_swap",
-               "tmr_voter"],
+    "formal": ["sched_guarantee", "sched_words", "sched_region", "sched_scan", "sched_slots",
+               "bank_swap", "tmr_voter"],
 }
 
 

@@ -78,7 +78,8 @@ module fv_sched_region
     end
   end
 
-  // A commit only takes words away, and words leave in queue order.
+  // A commit only takes words away, and words leave in queue order. The
+  // buffer reads the commit words only in a commit cycle.
   always_comb begin
     for (int m = 0; m < N_MODULES; m++) begin
       logic pending_seen;
@@ -86,7 +87,7 @@ module fv_sched_region
       for (int o = 0; o < DESCRIPTORS; o++) begin
         logic [DESC_W-1:0] index;
         index = head[m][DESC_W-1:0] + DESC_W'(o);
-        if (QUEUE_W'(o) < (tail[m] - head[m])) begin
+        if (i_commit && (QUEUE_W'(o) < (tail[m] - head[m]))) begin
           assume (i_commit_remaining[m][index] <= u_dut.o_desc[m][index].remaining);
           if (i_commit_remaining[m][index] != '0) begin
             if (pending_seen)

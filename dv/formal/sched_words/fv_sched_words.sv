@@ -3,7 +3,8 @@ module fv_sched_words
   import vae_pkg::*;
 #(
     parameter int unsigned N_MODULES = 1,
-    parameter int unsigned N_LANES   = 4
+    parameter int unsigned N_LANES   = 4,
+    parameter bit          STEP      = 1'b0  // add the facts that the induction step needs
 ) (
     input logic                      i_clk,
     input logic                      i_rst_n,
@@ -154,44 +155,233 @@ module fv_sched_words
     end
   end
 
-  // STATE INVARIANTS
-  // The queue shape and the allocator state are checked in the region and
-  // guarantee proofs, whose environments include this one. The same facts
-  // are concurrent assertions in the RTL, except the agreement of register
-  // copies, which holds only because no upset is injected in the proof.
-  crossing_t building;
+  // COMMIT
+  // A commit only takes words away, and words leave in queue order. The
+  // region proof assumes this of the allocator.
+  always_comb begin
+    if (!first_r && i_rst_n && commit) begin
+      for (int m = 0; m < N_MODULES; m++) begin
+        logic pending_seen;
+        pending_seen = 1'b0;
+        for (int o = 0; o < DESCRIPTORS; o++) begin
+          logic [DESC_W-1:0] index;
+          index = head[m][DESC_W-1:0] + DESC_W'(o);
+          if (QUEUE_W'(o) < (tail[m] - head[m])) begin
+            assert (u_sched.commit_remaining[m][index] <= desc[m][index].remaining);
+            if (u_sched.commit_remaining[m][index] != '0) begin
+              if (pending_seen)
+                assert (u_sched.commit_remaining[m][index] == desc[m][index].remaining);
+              pending_seen = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
 
-  assign building = crossing_r + CROSS_W'(1);
-
+  // The copies of every triplicated register agree, because no upset is
+  // injected in the proof.
   always_comb begin
     if (!first_r && i_rst_n) begin
       assert (phase_r < PHASE_W'(PHASES));
       assert ((u_sched.u_tbuf.o_seu == '0) && !u_sched.u_tbuf.o_seu_global);
       assert ((u_sched.u_alloc.o_seu == '0) && !u_sched.u_alloc.o_seu_global);
-      if (u_sched.u_tbuf.beat && (i_th_tag.slot_cycle != '0))
-        assert (32'(u_sched.u_tbuf.run_q) <= CELLS_PER_CYCLE * 32'(i_th_tag.slot_cycle));
     end
   end
 
-  for (genvar m = 0; m < N_MODULES; m++) begin : g_invariant
-    // queue ages
-    always_comb begin
-      if (!first_r && i_rst_n) begin
-        for (int o = 0; o < DESCRIPTORS; o++) begin
-          logic [DESC_W-1:0] index;
-          crossing_t age;
-          crossing_t span;
-          index = head[m][DESC_W-1:0] + DESC_W'(o);
-          age   = building - desc[m][index].crossing;
-          span  = desc[m][index].deadline - desc[m][index].crossing;
-          if (QUEUE_W'(o) < (tail[m] - head[m])) begin
-            assert ((age >= CROSS_W'(2)) && (age <= CROSS_W'(L_MAX + TRUNC_SLACK + 1)));
-            assert ((span >= CROSS_W'(L_MIN + TRUNC_SLACK))
-                && (span <= CROSS_W'(L_MAX + TRUNC_SLACK)));
-            if (QUEUE_W'(o + 1) < (tail[m] - head[m]))
-              assert ((building - desc[m][index+DESC_W'(1)].crossing) <= age);
-            if (o == 0) assert ($signed(desc[m][index].deadline - building) >= -1);
+  // STATE INVARIANTS
+  // The induction step needs the facts below. Between the scan and the
+  // commit a queue changes only by a push at its tail, so the scan results
+  // keep pointing at queued records.
+  if (STEP) begin : g_step
+    // QUEUE SHAPE
+    // The buffer keeps its queue in the shape that the region proof checks,
+    // in an environment that contains this one.
+    for (genvar m = 0; m < N_MODULES; m++) begin : g_shape
+      fv_queue_check #(
+          .ASSUME(1'b1)
+      ) u_shape (
+          .i_check(!first_r),
+          .i_desc (desc[m]),
+          .i_head (head[m]),
+          .i_tail (tail[m]),
+          .i_wp   (u_sched.write_ptr[m]),
+          .i_rp   (u_sched.read_ptr[m])
+      );
+    end
+
+    crossing_t building;
+    logic after_scan;
+    logic after_fetch;
+    logic after_plan;
+
+    assign building = crossing_r + CROSS_W'(1);
+
+    assign after_scan = (phase_r >= PHASE_W'(PH_FETCH)) && (phase_r <= PHASE_W'(PH_COMMIT));
+    assign after_fetch = (phase_r >= PHASE_W'(PH_PLAN)) && (phase_r <= PHASE_W'(PH_COMMIT));
+    assign after_plan = (phase_r > PHASE_W'(PH_PLAN)) && (phase_r <= PHASE_W'(PH_COMMIT));
+
+    for (genvar m = 0; m < N_MODULES; m++) begin : g_invariant
+      logic [QUEUE_W-1:0] count;
+      logic [3:0] elig;
+      logic [DESCRIPTORS-1:0] in_queue;
+      logic [DESCRIPTORS-1:0][DESC_W-1:0] position;
+      logic [CANDIDATES-1:0] valid;
+      logic [CANDIDATES-1:0][DESC_W-1:0] cand;
+      logic taking_part;
+
+      assign count = tail[m] - head[m];
+      assign elig = u_sched.u_alloc.elig_q[m];
+      assign valid = u_sched.u_alloc.cand_valid_q[m];
+      assign cand = u_sched.u_alloc.cand_index_q[m];
+      assign taking_part = i_out_cfg[m].mode == MODE_THRESHOLD;
+
+      always_comb begin
+        for (int i = 0; i < DESCRIPTORS; i++) begin
+          position[i] = DESC_W'(i) - head[m][DESC_W-1:0];
+          in_queue[i] = QUEUE_W'(position[i]) < count;
+        end
+      end
+
+      // Records pushed in this crossing sit at the tail. The others are older
+      // than the eligible age, so the scan saw every one of them.
+      logic [QUEUE_W-1:0] fresh_r;
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n || i_flush || (phase_r == PHASE_W'(PHASES - 1))) fresh_r <= '0;
+        else if (u_sched.push[m]) fresh_r <= fresh_r + QUEUE_W'(1);
+      end
+
+      // record ages
+      always_comb begin
+        if (!first_r && i_rst_n) begin
+          assert (fresh_r <= count);
+          for (int i = 0; i < DESCRIPTORS; i++) begin
+            crossing_t age;
+            crossing_t span;
+            crossing_t slack;
+            logic pending;
+            age = building - desc[m][i].crossing;
+            span = desc[m][i].deadline - desc[m][i].crossing;
+            slack = desc[m][i].deadline - building;
+            pending = in_queue[i] && (desc[m][i].remaining != '0);
+            if (in_queue[i] && (QUEUE_W'(position[i]) >= count - fresh_r))
+              assert (pending && (age == CROSS_W'(2)));
+            if (pending) begin
+              assert ((span >= CROSS_W'(L_MIN + TRUNC_SLACK)) && (span <= CROSS_W'(L_MAX + TRUNC_SLACK)));
+              assert ($signed(slack) >= -1);
+              assert ((age >= CROSS_W'(2)) && (age <= CROSS_W'(L_MAX + TRUNC_SLACK + 1)));
+              if (QUEUE_W'(position[i]) < count - fresh_r) assert (age >= CROSS_W'(3));
+              if (after_scan && !u_sched.u_alloc.drop_q[m][i]) assert (!slack[CROSS_W-1]);
+            end
           end
+        end
+      end
+
+      // scan registers
+      // The scan proof checks the scan results against the queue at the scan,
+      // and between the scan and the commit the queue changes only at its tail.
+      fv_scan_check #(
+          .ASSUME(1'b1)
+      ) u_scan_given (
+          .i_check      (!first_r && i_rst_n && (phase_r == PHASE_W'(PH_SCAN)) && !i_flush),
+          .i_taking_part(taking_part),
+          .i_building   (building),
+          .i_desc       (desc[m]),
+          .i_head       (head[m]),
+          .i_tail       (tail[m]),
+          .i_drop       (u_sched.u_alloc.drop[m]),
+          .i_elig       (u_sched.u_alloc.elig_words[m]),
+          .i_cand_index (u_sched.u_alloc.cand_index[m]),
+          .i_cand_valid (u_sched.u_alloc.cand_valid[m])
+      );
+
+      fv_scan_check u_scan_kept (
+          .i_check      (!first_r && i_rst_n && after_scan),
+          .i_taking_part(taking_part),
+          .i_building   (building),
+          .i_desc       (desc[m]),
+          .i_head       (head[m]),
+          .i_tail       (tail[m]),
+          .i_drop       (u_sched.u_alloc.drop_q[m]),
+          .i_elig       (elig),
+          .i_cand_index (cand),
+          .i_cand_valid (valid)
+      );
+
+      fv_plan_check #(
+          .ASSUME(1'b1)
+      ) u_plan_given (
+          .i_check (!first_r && i_rst_n && (phase_r == PHASE_W'(PH_PLAN))),
+          .i_record(u_sched.u_alloc.record_q[m]),
+          .i_words (u_sched.u_alloc.words_d[m])
+      );
+
+      fv_plan_check u_plan_kept (
+          .i_check (!first_r && i_rst_n && after_plan),
+          .i_record(u_sched.u_alloc.record_q[m]),
+          .i_words (u_sched.u_alloc.words_q[m])
+      );
+
+      // COMMIT ACCOUNT
+      // Words taken from each fetched record, and the words left after the
+      // commit, worked out from the send-list rule.
+      logic [CANDIDATES-1:0][RECORD_WORDS_W-1:0] taken;
+      logic [15:0] taken_total;
+      logic [15:0] kept;  // words of the records queued now that stay after the commit
+      logic [15:0] leaving;
+
+      always_comb begin
+        logic [6:0] preceding;
+        logic [POOL_W-1:0] granted;
+        granted = u_sched.u_alloc.o_granted[m];
+        preceding = '0;
+        taken_total = '0;
+        for (int k = 0; k < CANDIDATES; k++) begin
+          logic [6:0] rest;
+          rest = (7'(granted) > preceding) ? 7'(granted) - preceding : '0;
+          taken[k] = (rest < 7'(u_sched.u_alloc.record_q[m][k].remaining)) ? RECORD_WORDS_W'(rest)
+              : u_sched.u_alloc.record_q[m][k].remaining;
+          preceding = preceding + 7'(u_sched.u_alloc.record_q[m][k].remaining);
+          taken_total = taken_total + 16'(taken[k]);
+        end
+        kept = '0;
+        leaving = '0;
+        for (int i = 0; i < DESCRIPTORS; i++) begin
+          if (in_queue[i]) kept = kept + 16'(u_sched.commit_remaining[m][i]);
+          if (in_queue[i])
+            leaving = leaving + 16'(desc[m][i].remaining - u_sched.commit_remaining[m][i]);
+        end
+      end
+
+      always_comb begin
+        if (!first_r && i_rst_n && commit) begin
+          for (int i = 0; i < DESCRIPTORS; i++) begin
+            logic [RECORD_WORDS_W-1:0] expected;
+            expected = u_sched.u_alloc.drop_q[m][i] ? '0 : desc[m][i].remaining;
+            for (int k = 0; k < CANDIDATES; k++) begin
+              if (valid[k] && (cand[k] == DESC_W'(i))) expected = expected - taken[k];
+            end
+            if (in_queue[i]) assert (u_sched.commit_remaining[m][i] == expected);
+            // records ahead of the new head leave with no words
+            if (in_queue[i] && (QUEUE_W'(position[i]) < QUEUE_W'(u_sched.u_tbuf.g_mod[m].new_head - head[m])))
+              assert (u_sched.commit_remaining[m][i] == '0);
+          end
+          assert (taken_total == 16'(u_sched.u_alloc.o_granted[m]));
+          assert (leaving == u_sched.g_check[m].dropping + taken_total);
+          assert (kept == u_sched.g_check[m].queued - leaving);
+        end
+      end
+
+      always_comb begin
+        if (!first_r && i_rst_n && after_fetch) begin
+          for (int k = 0; k < CANDIDATES; k++) begin
+            if (valid[k])
+              assert (u_sched.u_alloc.record_q[m][k] == desc[m][cand[k]]);
+              else assert (u_sched.u_alloc.record_q[m][k].remaining == '0);
+          end
+          assert (u_sched.u_alloc.limit_q[m] == u_sched.u_alloc.limit_d[m]);
+          assert (4'(u_sched.u_alloc.o_granted[m]) <= u_sched.u_alloc.limit_q[m]);
         end
       end
     end

@@ -1,11 +1,26 @@
 #!/usr/bin/env bash
-# Bounded proof that threshold words are conserved and every drop is counted, depth 36 (four crossings), or 90 (one record lifetime) with FORMAL_TASK=deep.
+# Complete proof (k-induction) that threshold words are conserved and every drop is counted, with four descriptor slots, and a bounded proof with sixteen, depth 36 (four crossings), or 90 (one record lifetime) with FORMAL_TASK=deep.
 set -euo pipefail
 here="$(cd "$(dirname "$0")" && pwd)"
 build="${BUILD_DIR:-${TMPDIR:-/tmp}/vae_formal}/sched_words"
-task="${FORMAL_TASK:-bmc}"
 mkdir -p "$build"
 cd "$here"
-TMPDIR=/tmp sby -f -d "$build/$task" sched_words.sby "$task" > "$build/$task.log" 2>&1 || true
-tail -n 3 "$build/$task.log"
-grep -q "DONE (PASS" "$build/$task.log"
+
+# The queue logic takes every descriptor index modulo DESCRIPTORS, so the
+# small task reads the same package with four slots.
+export FV_SMALL_PKG="$build/vae_pkg_small.sv"
+sed -e 's/DESCRIPTORS = 16;/DESCRIPTORS = 4;/' -e 's/DESC_W = 4;/DESC_W = 2;/' \
+  ../../../rtl/common/vae_pkg.sv > "$FV_SMALL_PKG"
+if ! grep -q "DESCRIPTORS = 4;" "$FV_SMALL_PKG" || ! grep -q "DESC_W = 2;" "$FV_SMALL_PKG"; then
+  echo "vae_pkg.sv no longer holds DESCRIPTORS = 16 and DESC_W = 4, so the small task cannot be built"
+  exit 1
+fi
+
+if [ "${FORMAL_TASK:-}" = deep ]; then tasks="deep"; else tasks="small bmc"; fi
+status=0
+for task in $tasks; do
+  TMPDIR=/tmp sby -f -d "$build/$task" sched_words.sby "$task" > "$build/$task.log" 2>&1 || true
+  tail -n 3 "$build/$task.log"
+  grep -q "DONE (PASS" "$build/$task.log" || status=1
+done
+exit $status

@@ -126,7 +126,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 7 runs that finished (table under Layout) | `make pnr UNIT=name` |
 | unrouted nets and router DRC violations, each unit or slice laid out | 0 | 0 unrouted and 0 DRC in all 7 | `make pnr UNIT=name` |
 | units laid out and passing | all seven | timer with health and select whole, dense by its latent-column slice, sched by one of its four slices (sched_format), cfg by its three logic slices (cfg_apb, cfg_settings, cfg_swap); input and conv not yet, and the cfg weight banks in no slice (`feature:pnr`) | `make pnr` |
-| proofs | all pass, depth stated | 6 pass: tmr_voter, bank_swap, sched_slots and sched_guarantee complete by k-induction, sched_region and sched_words bounded at 27 and 36 cycles (see doc/formal.rst and `weakness:bounded-proofs`); `make formal-deep` to 90 cycles did not finish | `make formal` |
+| proofs | all pass, depth stated | 7 pass: tmr_voter, bank_swap, sched_slots, sched_guarantee and sched_scan complete by k-induction; sched_region and sched_words complete with four descriptor slots and bounded at 27 and 36 cycles with sixteen (see doc/formal.rst and `weakness:bounded-proofs`); `make formal-deep` to 90 cycles did not finish | `make formal` |
 
 The `make synth` rows come from a run with the eight units kept as hierarchy on commit d0738cd (738,891 cells, 94,072 flops, 98,458 um2, 1 h 13 min for the whole target on the shared machine).
 The one later RTL edit, the swap boundary of a stopped timer in vae_swap and its assertions in vae_cfg, was not synthesized.
