@@ -57,10 +57,11 @@ UNIT_TOP_cfg_swap = vae_swap
 UNIT_TOP_cfg_settings = vae_mod_settings
 UNIT_TOP_cfg_wbank_group = vae_wbank_words
 UNIT_TOP_cfg_wbank_set = vae_wbank_set
-UNIT_TOP_cfg_wbank_dense = vae_wbank_dense
+UNIT_TOP_cfg_wbank_dense = vae_wbank_dense_slice
 UNIT_FILES_timer_health = $(SYN_DIR)/vae_timer_health.sv
 UNIT_FILES_dense_column = $(SYN_DIR)/vae_dense_slice.sv
 UNIT_FILES_sched_alloc = $(SYN_DIR)/vae_alloc_slice.sv
+UNIT_FILES_cfg_wbank_dense = $(SYN_DIR)/vae_wbank_dense_slice.sv
 
 UNIT_PARAMS_input = N_MODULES 1
 UNIT_PARAMS_sched = N_MODULES 1 N_LANES 4
