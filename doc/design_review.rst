@@ -142,8 +142,8 @@ Tests named ``top:NAME`` are top-level cases run by ``make test``, ``unit:NAME``
    * - C3
      - The guarantee, region and word proofs covered two to three crossings from reset, less than one record lifetime.
      - medium
-     - Invariants over the descriptor queue, the region pointers and the word accounts were added to the harnesses and the RTL, and the proofs were deepened. Two more invariants close the induction of the guarantee proof, which is now complete. The region and word proofs stay bounded (depths and attempts in the proof notes).
-     - ``formal:sched_guarantee``, ``formal:sched_region``, ``formal:sched_words``, ``weakness:bounded-proofs``
+     - Invariants over the descriptor queue, the region pointers and the word accounts were added to the harnesses and the RTL, and the proofs were deepened. Two more invariants close the induction of the guarantee proof, which is now complete. The region and word proofs are complete with four descriptor slots, with the scan facts proved by a scan proof at that size, and stay bounded with sixteen (depths and attempts in the proof notes).
+     - ``formal:sched_guarantee``, ``formal:sched_region``, ``formal:sched_words``, ``formal:sched_scan``, ``weakness:bounded-proofs``
    * - C4
      - A read of ``STATUS`` set up in the cycle of the first strobe on the pin. The specification did not say in which cycle a read samples, and the timer runs from the next cycle.
      - low

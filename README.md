@@ -78,11 +78,11 @@ For this reason the coverage figures do not include that case.
 | `make sweep` | lint, elab and a top-level case for every N_MODULES and N_LANES (outside `make ci`, because it does not fit the CI time aim) |
 | `make mutants-equiv` | the eqy proofs of the two mutants recorded as equivalent (outside `make ci`) |
 | `make synth` | synthesis for ASAP7 with the OpenROAD flow and timing at 2778 ps |
-| `make pnr UNIT=name` | place and route of one unit for ASAP7 with the OpenROAD flow at WC and BC, and its table from syn/pnr_report.py (units: timer_health, input, conv, dense, select, sched, cfg, and the slices sched_ring, sched_tbuf, sched_alloc, sched_format, dense_column, cfg_apb, cfg_swap, cfg_settings and cfg_wbank) |
+| `make pnr UNIT=name` | place and route of one unit for ASAP7 with the OpenROAD flow at WC and BC, and its table from syn/pnr_report.py (units: timer_health, input, conv, dense, select, sched, cfg, and the slices sched_ring, sched_tbuf, sched_alloc, sched_format, dense_column, cfg_apb, cfg_swap, cfg_settings, cfg_wbank, cfg_wbank_group, cfg_wbank_set and cfg_wbank_dense) |
 
 ### Parameter sweep
 
-`make sweep` was last run on 2026-12-20 with `JOBS=4`, on a copy of the tree whose RTL, testbench and reference model are identical to this landing's.
+`make sweep` was last run on 2026-12-20 with `JOBS=4`, on the RTL of commit 26da9ac. It has not been run since, so the table below does not cover the later RTL changes (the swap boundary of a stopped timer, the weight banks split into submodules and the allocator's sums rebuilt as trees) or the testbench's check of APB completion cycles.
 Every build passed elab and its case (top:sweep_mM_lL).
 The copy lacked the new Verible flags file, so its lint step failed there, and lint was run again for every pair with `make lint N_MODULES=M N_LANES=L` on the landed tree, where it passed.
 
@@ -123,9 +123,9 @@ Each figure was measured by the make target in its row on the default build (N_M
 | setup slack at 2778 ps, slow corner (WC) | >= 0 | +4.0 ps, 0 failing endpoints, worst from the strobe port register through the timer's phase multiplexer into the allocator scan of u_sched; +519.5 ps from the inputs | `make synth` |
 | hold slack at the fast corner (BC), before clock-tree synthesis | >= 0 | +16.7 ps | `make synth` |
 | triplicated registers that keep their three copies | all | 281 of 281 (11,740 flops per copy) | `make synth` |
-| worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 7 runs that finished (table under Layout) | `make pnr UNIT=name` |
-| unrouted nets and router DRC violations, each unit or slice laid out | 0 | 0 unrouted and 0 DRC in all 7 | `make pnr UNIT=name` |
-| units laid out and passing | all seven | timer with health and select whole, dense by its latent-column slice, sched by one of its four slices (sched_format), cfg by its three logic slices (cfg_apb, cfg_settings, cfg_swap); input and conv not yet, and the cfg weight banks in no slice (`feature:pnr`) | `make pnr` |
+| worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 8 runs that finished (table under Layout); cfg_wbank_dense stopped twice in clock-tree synthesis with hold at -119.7 ps at best | `make pnr UNIT=name` |
+| unrouted nets and router DRC violations, each unit or slice laid out | 0 | 0 unrouted and 0 DRC in all 8 | `make pnr UNIT=name` |
+| units laid out and passing | all seven | timer with health, input and select whole, dense by its latent-column slice, sched by one of its four slices (sched_format), cfg by its three logic slices (cfg_apb, cfg_settings, cfg_swap); conv, the slices sched_ring, sched_tbuf and sched_alloc and the weight-bank slices cfg_wbank_group and cfg_wbank_set not yet, cfg_wbank_dense missed twice (`feature:pnr`) | `make pnr` |
 | proofs | all pass, depth stated | 7 pass: tmr_voter, bank_swap, sched_slots, sched_guarantee and sched_scan complete by k-induction; sched_region and sched_words complete with four descriptor slots and bounded at 27 and 36 cycles with sixteen (see doc/formal.rst and `weakness:bounded-proofs`); `make formal-deep` to 90 cycles did not finish | `make formal` |
 
 The `make synth` rows come from a run with the eight units kept as hierarchy on commit d0738cd (738,891 cells, 94,072 flops, 98,458 um2, 1 h 13 min for the whole target on the shared machine).
@@ -152,15 +152,18 @@ Their cell and flop counts come from the synthesis step of `make pnr UNIT=name`,
 |---|---|---|---|---|
 | sched (88,330 at N_MODULES 1, N_LANES 4) | sched_ring | vae_ring, N_MODULES 1 | 33,750 | 6,496 |
 | | sched_tbuf | vae_tbuf, N_MODULES 1 | 30,586 | 6,937 |
-| | sched_alloc | vae_alloc, N_MODULES 1, N_LANES 4 | 25,123 | 1,508 |
+| | sched_alloc | vae_alloc_slice (syn/vae_alloc_slice.sv), N_MODULES 1, N_LANES 4, vae_alloc with its queue inputs registered | 28,166 | 2,766 |
 | | sched_format | vae_format, N_MODULES 1, N_LANES 4 | 8,039 | 556 |
 | dense (100,025) | dense_column | vae_dense_slice (syn/vae_dense_slice.sv), COLUMN 0, one latent column of vae_dense | 10,545 | 1,820 |
 | cfg (181,623 at N_MODULES 1, N_LANES 4) | cfg_apb | vae_apb, N_MODULES 1, N_LANES 4 | 2,956 | 185 |
 | | cfg_swap | vae_swap, N_MODULES 1, N_LANES 4 | 312 | 63 |
 | | cfg_settings | vae_mod_settings, MODULE_INDEX 0, N_LANES 4 | 8,789 | 2,538 |
-| | cfg_wbank | vae_wbank, both weight banks, too large to lay out | 150,045 | 17,529 |
+| | cfg_wbank | vae_wbank, both weight banks, too large to lay out | 124,739 | 17,529 |
+| | cfg_wbank_group | vae_wbank_words, BASE 0, WORDS 48, one of the six groups of 48 dense slice words | 17,233 | 1,872 |
+| | cfg_wbank_set | vae_wbank_set, the conv, bias and shift words of one bank with their decoders | 10,934 | 1,297 |
+| | cfg_wbank_dense | vae_wbank_dense_slice (syn/vae_wbank_dense_slice.sv), the dense slice read with its codewords registered, utilization 30% | 16,283 | 5,330 |
 
-The weight banks of cfg are not covered by any slice that can be laid out, and sched_alloc fails setup on its own port-to-port paths before layout (both under `feature:pnr`).
+sched_alloc meets setup with +623.3 ps at WC and hold with +13.7 ps at BC before layout (OpenSTA run by hand on the netlist of the synthesis step of `make pnr UNIT=sched_alloc`). cfg_wbank_dense counted 14,192 cells and 3,458 flops without the input registers of its wrapper. The slices not yet laid out, and the two runs of cfg_wbank_dense that stopped in clock-tree synthesis, are listed under `feature:pnr`.
 
 ### Layout
 
@@ -177,9 +180,11 @@ A unit laid out alone sees its inputs launched from an ideal clock edge while it
 | select | vae_select | copy of 3a0e8d8, select RTL as now | 19,995 / 22,077 | 3,174.1 | 43.3% | +968.5 / +1,457.9 | +32.6 / +2.7 | 0 | 0 | 2,221 | 2 h 29 min of flow steps, 8.0 GB peak | pass |
 | cfg_apb | vae_apb, N_MODULES 1, N_LANES 4, utilization 30% | 380a084 | 2,956 / 4,023 | 423.8 | 37.8% | +603.3 / +856.5 | +1.7 / +10.7 | 0 | 0 | 8 | 21 min | pass |
 | cfg_swap | vae_swap, N_MODULES 1, N_LANES 4 | 84fdda1 | 312 / 366 | 53.7 | 45.1% | +726.5 / +909.8 | +4.5 / +10.0 | 0 | 0 | 4 | 5 min | pass |
+| input | vae_input, N_MODULES 1 | 1ef9629 | 36,554 / 40,495 | 5,367.6 | 43.7% | +31.0 / +1,024.5 | +78.0 / +26.1 | 0 | 0 | 4,734 | 1 h 37 min, 12.1 GB peak | pass |
 
 The first cfg_apb run stopped in I/O placement because its 1,410 ports outnumbered the pin sites of a die at 40% utilization, so cfg_apb is laid out at 30%.
 The first dense_column run stopped in clock-tree synthesis, where the hold repair reached the default buffer limit with 1,025 endpoints still failing, and that led to syn/pnr_hold.tcl.
+cfg_wbank_dense stopped in clock-tree synthesis in both of its runs (commits eda8386 and 542ebc9), because its 1,872 codeword bits run from ports straight into flops. The hold repair reached its limit of 60% new buffers with 11,384 buffers and -119.7 ps left in the first run, and with 12,966 buffers and -121.8 ps in the second, where syn/vae_wbank_dense_slice.sv registers the codewords in front (`feature:pnr`).
 The select run was stopped twice in detailed routing, once at the end of a session and once by the kernel's out-of-memory killer while a synthesis and a gate-level simulation ran beside it, and its third start went on from global routing. It was laid out on a copy of commit 3a0e8d8 with the changes of that time, whose select RTL, package and shared modules used by select are the same as on the current commit.
 
 ## Known issues
