@@ -7,12 +7,7 @@ mkdir -p "$build"
 cd "$here"
 
 export FV_SMALL_PKG="$build/vae_pkg_small.sv"
-sed -e 's/DESCRIPTORS = 16;/DESCRIPTORS = 4;/' -e 's/DESC_W = 4;/DESC_W = 2;/' \
-  ../../../rtl/common/vae_pkg.sv > "$FV_SMALL_PKG"
-if ! grep -q "DESCRIPTORS = 4;" "$FV_SMALL_PKG" || ! grep -q "DESC_W = 2;" "$FV_SMALL_PKG"; then
-  echo "vae_pkg.sv no longer holds DESCRIPTORS = 16 and DESC_W = 4, so the small task cannot be built"
-  exit 1
-fi
+../small_pkg.sh "$FV_SMALL_PKG"
 
 status=0
 for task in full small; do

@@ -6,15 +6,8 @@ build="${BUILD_DIR:-${TMPDIR:-/tmp}/vae_formal}/sched_words"
 mkdir -p "$build"
 cd "$here"
 
-# The queue logic takes every descriptor index modulo DESCRIPTORS, so the
-# small task reads the same package with four slots.
 export FV_SMALL_PKG="$build/vae_pkg_small.sv"
-sed -e 's/DESCRIPTORS = 16;/DESCRIPTORS = 4;/' -e 's/DESC_W = 4;/DESC_W = 2;/' \
-  ../../../rtl/common/vae_pkg.sv > "$FV_SMALL_PKG"
-if ! grep -q "DESCRIPTORS = 4;" "$FV_SMALL_PKG" || ! grep -q "DESC_W = 2;" "$FV_SMALL_PKG"; then
-  echo "vae_pkg.sv no longer holds DESCRIPTORS = 16 and DESC_W = 4, so the small task cannot be built"
-  exit 1
-fi
+../small_pkg.sh "$FV_SMALL_PKG"
 
 if [ "${FORMAL_TASK:-}" = deep ]; then tasks="deep"; else tasks="small bmc"; fi
 status=0
