@@ -7,10 +7,10 @@ Test runners read the identifier in the first literal of each item, so a listed 
 Features not yet built
 ----------------------
 
-- ``feature:pnr``: ``make pnr UNIT=name`` lays out one unit alone at WC and BC, because the full default design (717,887 cells) is far past what this machine can place and route in one run. Each unit is its own top, at the smallest legal size where it scales with N_MODULES or N_LANES, and the timer and the health counters are laid out side by side through syn/vae_timer_health.sv. Eight runs have finished, and each meets every pass criterion (table under Layout in the README). They are the timer with health, input and select whole, and the slices dense_column, sched_format, cfg_apb, cfg_settings and cfg_swap. Conv has no layout result, and neither have the slices sched_ring, sched_tbuf, sched_alloc, cfg_wbank_group, cfg_wbank_set and cfg_wbank_dense. One large layout runs at a time on this shared machine (input took 1 h 37 min with four threads and 12.1 GB), and three units are too large to lay out whole:
+- ``feature:pnr``: ``make pnr UNIT=name`` lays out one unit alone at WC and BC, because the full default design (705,002 cells in ``make synth``) is far past what this machine can place and route in one run. Each unit is its own top, at the smallest legal size where it scales with N_MODULES or N_LANES, and the timer and the health counters are laid out side by side through syn/vae_timer_health.sv. Eight runs have finished, and each meets every pass criterion (table under Layout in the README). They are the timer with health, input and select whole, and the slices dense_column, sched_format, cfg_apb, cfg_settings and cfg_swap. Conv has no layout result, and neither have the slices sched_ring, sched_tbuf, sched_alloc, cfg_wbank_group, cfg_wbank_set and cfg_wbank_dense. One large layout runs at a time on this shared machine (input took 1 h 37 min with four threads and 12.1 GB), and three units are too large to lay out whole:
 
   - conv (55,260 cells in the synthesis step of ``make pnr UNIT=conv``) has not been laid out. It should need about 16 GB, because 60,000 cells take about 18 GB, so it can run whole only while the machine has no other large job. OpenSTA on the netlist of that synthesis step (run by hand, no make target) gives +1,349.1 ps setup at WC and +13.7 ps hold at BC.
-  - cfg with the weight banks is 181,623 cells even at N_MODULES 1 and N_LANES 4 (synthesis step of ``make pnr UNIT=cfg``, before the weight banks were split), three times what this machine can route, so the whole unit will not be laid out. The APB slave, the swap controller and the settings of one module are covered by the slices cfg_apb, cfg_swap and cfg_settings, which pass, and the five global settings registers of vae_cfg are in no slice. The weight banks (vae_wbank, 124,739 cells with 17,529 flops) are built from submodules that are slices of their own: per bank three groups of 48 dense slice words (vae_wbank_words, slice cfg_wbank_group, 17,233 cells), the 19 conv, bias and shift words with their decoders (vae_wbank_set, slice cfg_wbank_set, 10,934 cells), and one dense slice read behind the bank and group multiplexer (vae_wbank_dense, slice cfg_wbank_dense, 14,192 cells). The multiplexers, the APB encoder and decoder, the scrubber and the error capture stay in vae_wbank and are in no slice. cfg_wbank_dense stopped in clock-tree synthesis in both of its runs, alone and with its codewords registered by syn/vae_wbank_dense_slice.sv, so it is listed as missed with its best figure: hold at -119.7 ps after 11,384 hold buffers, when the repair reached its limit of 60% new buffers. Its 1,872 codeword bits run from ports straight into flops, and the SDC launches every input from the ideal clock edge with a minimum delay of 40 ps, while the flops of the slice sit about 300 ps down the clock tree. In the design these codewords leave the word registers of the banks, which sit behind the same clock tree, so a minimum input delay that includes the clock-tree latency of the launching flops would describe the design better. That changes the SDC of every run, so it has not been done. cfg_wbank_group and cfg_wbank_set have not been laid out yet.
+  - cfg with the weight banks is 181,623 cells even at N_MODULES 1 and N_LANES 4 (synthesis step of ``make pnr UNIT=cfg``, before the weight banks were split), three times what this machine can route, so the whole unit will not be laid out. The APB slave, the swap controller and the settings of one module are covered by the slices cfg_apb, cfg_swap and cfg_settings, which pass, and the five global settings registers of vae_cfg are in no slice. The weight banks (vae_wbank, 124,739 cells with 17,529 flops) are built from submodules that are slices of their own: per bank three groups of 48 dense slice words (vae_wbank_words, slice cfg_wbank_group, 17,233 cells), the 19 conv, bias and shift words with their decoders (vae_wbank_set, slice cfg_wbank_set, 10,934 cells), and one dense slice read behind the bank and group multiplexer (vae_wbank_dense, slice cfg_wbank_dense, 14,192 cells). The multiplexers, the APB encoder and decoder, the scrubber and the error capture stay in vae_wbank and are in no slice. cfg_wbank_dense stopped in clock-tree synthesis in both of its runs, alone and with its codewords registered by syn/vae_wbank_dense_slice.sv, so it is listed as missed with its best figure: hold at -119.7 ps after 11,384 hold buffers, when the repair reached its limit of 60% new buffers. Its 1,872 codeword bits run from ports straight into flops, and the SDC launches every input from the ideal clock edge with a minimum delay of 40 ps, while the flops of the slice sit about 300 ps down the clock tree. In the design these codewords leave the word registers of the banks, which sit behind the same clock tree, so a minimum input delay that includes the clock-tree latency of the launching flops would describe the design better. That changes the SDC of every run, so it has not been done. cfg_wbank_group has not been laid out. The one run of cfg_wbank_set passed clock-tree synthesis and was stopped by hand in detailed routing (third iteration, 1,297 violations left) to free memory for a CI run, so it has no result.
   - sched is 88,330 cells at N_MODULES 1 and N_LANES 4 (synthesis step of ``make pnr UNIT=sched``), past what this machine can route, so the whole unit will not be laid out. It is covered instead by its four submodules at the same size: sched_ring, sched_tbuf, sched_alloc and sched_format. Only the upset OR and the next-crossing adder of vae_sched are in none of them. A path from one submodule into another is timed against the port budgets of the SDC on each side and never whole. The sched_alloc slice is the wrapper syn/vae_alloc_slice.sv, which registers the descriptor, sum, head and tail inputs of vae_alloc because vae_tbuf drives them from its own registers. These wrapper flops drive only the allocator, while the head register of vae_tbuf is voted and also drives vae_tbuf's own logic (its ``o_head`` arrives at 435.4 ps in the sched_tbuf netlist), so the register paths of the slice are optimistic by up to about 340 ps. Before layout, OpenSTA on the netlists of the synthesis steps (run by hand, no make target, reset set false as in ``make synth``) gives setup at WC and hold at BC of +623.3 ps and +13.7 ps for sched_alloc (28,166 cells), +408.7 ps and +34.8 ps for sched_ring and +353.0 ps and +30.8 ps for sched_tbuf. vae_alloc builds its counts and word sums as balanced trees, because the first check of the slice failed setup by -496.1 ps on a truncation count that added 33 terms in one chain and a scan about 2.2 ns deep. eqy, run by hand with the registers matched by name, proves the new allocator equal to the old one at N_MODULES 1 with N_LANES 4 and at N_MODULES 3 with N_LANES 7. Of the four slices only sched_format has been laid out, and it passes.
   - dense is 100,025 cells (synthesis step of ``make pnr UNIT=dense``), also past what this machine can route, so the whole unit will not be laid out. Its slice dense_column (syn/vae_dense_slice.sv) holds the whole vae_dense with the weights and biases of every latent but one tied to zero and the other latents left open, so synthesis keeps one latent column (16 products, the group sums, the accumulator, shift and clamp) with the shared tag pipeline and activation delay. It is 10,545 cells with 1,820 flops for column 0. The other 15 columns come from the same loops and are not laid out. The slice has been laid out and passes.
 
@@ -27,7 +27,7 @@ Weaknesses
 - ``weakness:bounded-proofs``: with sixteen descriptor slots, the size of the design, ``sched_region`` and ``sched_words`` are still bounded, to 27 cycles (three crossings) and 36 (four) in ``make formal``. Both are complete with four slots (k-induction, ``sched_words`` with the scan facts that ``sched_scan`` proves at that size). We take the four-slot proofs as the argument for sixteen, because the queue logic takes every descriptor index modulo the number of slots, but that step is not itself proved (see Proofs). ``make formal-deep`` takes the sixteen-slot tasks to 90 cycles, one record lifetime at the smallest L, and stays out of ``make ci`` because of its run time. Its first run, with the harnesses of that time, was stopped after about an hour without finishing, with ``sched_region`` covered to 45 cycles and ``sched_words`` to 55, so the deep target is not a pass. ``sched_guarantee`` runs with sixteen slots and assumes that queued records lie back to back, which ``sched_region`` proves at that size only to its depth. With sixteen slots, longer record lifetimes are covered only by the concurrent twins of the properties and invariants in simulation.
 - ``weakness:sched-model``: the scheduler's unit testbench model was written by the scheduler's designer from the specification, so it is not independent of the RTL's reading. The top-level reference model is independent and agrees with the design on every top-level case.
 - ``weakness:discard-relock-timing``: the specification places a fixed discard of an L decrease anywhere within L_old crossings after X. The model counts each one when its due crossing is allocated, so the count after a relock between X + L_new - 1 and X + L_old - 1 follows that choice and is not a rule of the specification. ``review_t7_discard_relock`` puts its relocks at X and X + 1, where the model expects no count and the design agrees.
-- ``weakness:timing-margin``: ``make synth`` met setup at WC with +4.0 ps before placement. Its worst paths ran from the strobe port register (``u_port``) through the relock multiplexer of the timer phase into the allocator scan registers of the scheduler (``u_sched/u_alloc.g_scan``). That run predates the shorter allocator scan and has not been repeated. In the ``sched_alloc`` slice the logic from ``i_crossing`` to the scan registers went from about 2,240 ps to about 1,230 ps (synthesis step of ``make pnr UNIT=sched_alloc``, STA run by hand), so these paths should gain about 1 ns in ``make synth``, and the worst path after the change is not known until it runs again. Placement and wires will lengthen the paths, and no layout contains them, because the whole design is not laid out and the ``sched_alloc`` slice does not hold the timer. If a layout of the path misses, the allocator can decode its scan phases a cycle early from the timer's next phase and register them.
+- ``weakness:timing-margin``: ``make synth`` on commit 9fee9e6 meets setup at WC with +276.5 ps before placement, where the run before the allocator's sums were rebuilt as trees met it with +4.0 ps. The worst paths run from the strobe port register (``u_port``) through the relock multiplexer of the timer phase into the allocator's DRR registers (``u_sched/u_alloc.g_work``). Placement and wires will lengthen them, and no layout contains them, because the whole design is not laid out and the ``sched_alloc`` slice does not hold the timer. If a layout of the path misses, the allocator can decode its phases a cycle early from the timer's next phase and register them.
 - ``weakness:stall-cycles``: the expectation files pin the cycle in which every APB access completes (``E`` lines), except where the specification leaves it open. These are a PSLVERR write at a shadow address (a bank-window word >= 163 or a module page m >= ``N_MODULES``) that meets a pending swap or a bank-write hold, a bank write in X or X + 1 of a refused bank swap, and an access whose setup phase waits for one of these. The model writes a comment for them in place of the ``E`` line, and no generated case contains one. An ``E`` line is also not compared when an earlier access that completed in another cycle has moved the setup phase of its operation, so only the first of a chain of late accesses is reported.
 - ``weakness:sweep-not-in-ci``: the parameter sweep (lint, elab and one top-level case for each N_MODULES 1 to 3 and N_LANES 4 to 8) takes longer than the CI time aim, so it runs under ``make sweep`` and not in ``make ci``.
 - ``weakness:ci-two-cores``: the stages of ``make ci`` took about 100 CPU minutes in all, measured with ``JOBS=3`` on a busy 8-core machine (top-level cases 28, unit scripts 13, proofs 4 at the depths of that time, lint and elab 1, and about 52 for the mutants, which is estimated from the unit scripts that each mutant runs again). The proofs now take about 20 CPU minutes (sched_guarantee 8, sched_words 6, sched_region 4 and sched_scan 1 in a ``make formal`` run with ``JOBS=2``). A CI machine with two cores therefore needs about an hour and misses the half-hour aim. On eight cores the longest chain is the generation, build and run of ``top:fixed_latency_100k`` (about 8 minutes), followed by the mutants.

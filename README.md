@@ -58,7 +58,7 @@ The ports and registers are specified in [doc/interface.rst](doc/interface.rst),
 
 The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal`, `mutants` and `coverage`.
 `.ci/run` installs the Python packages (numpy, pytest, onnx, onnxruntime) into a virtual environment and runs it.
-One run on a clean clone of commit a512a93 with an empty HOME took 29.8 minutes on 8 cores, beside two layouts on the same machine. The later commits of this landing change only the layout configuration and documents.
+One run on a clean clone of commit a10fbbe with an empty HOME and `JOBS=4` passed in 36.7 minutes on the 8-core machine, beside a layout and a synthesis: 34 model tests, 9 unit scripts, 48 top-level cases, 7 proofs and 27 mutants killed. The later commits of this landing change the run scripts of three proofs, which were run again by hand and pass, and documents.
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices and Bitwuzla, Verible, and Python 3.11 must be on PATH.
 
 The top-level cases share one pool of `JOBS` slots (default `nproc`), and each case starts as soon as its stimulus and its build are ready.
@@ -117,10 +117,10 @@ Each figure was measured by the make target in its row on the default build (N_M
 | float encoder against onnxruntime, worst relative difference | <= 1e-4 | 0 | `make test` (dv/model test_float_matches_onnxruntime) |
 | lane words differing from the model with one upset per crossing and one single-bit weight error per 64 crossings (2,100 upsets, 33 weight errors) | 0 | 0, SEU and SCRUB_FIX counters equal to the injections | `make test` (top:tmr_upsets) |
 | longest time between two scrubs of one weight word | < 256 crossings | 145 crossings (one pass every 1,304 cycles, checked through SCRUB_PASS reads) | `make test` (top:tmr_upsets) |
-| RTL line and branch coverage over the top-level cases (45 cases, top:fixed_latency_100k runs without coverage) | >= 90% | 99.7% of 1,176 lines, 99.0% of 1,126 branches (one exclusion with its reason in dv/coverage_exclusions.txt) | `make coverage` |
+| RTL line and branch coverage over the top-level cases (47 cases, top:fixed_latency_100k runs without coverage) | >= 90% | 99.7% of 1,228 lines, 99.0% of 1,190 branches (one exclusion with its reason in dv/coverage_exclusions.txt) | `make coverage` |
 | test plan cover points hit | all | 24 of 24 | `make coverage` |
 | mutants killed | 30, at most 2 waived | 27 killed, 2 proved equivalent with eqy (`make mutants-equiv`), 1 waived with its reason (dv/mutants/mutants.tsv) | `make mutants` |
-| setup slack at 2778 ps, slow corner (WC) | >= 0 | +4.0 ps, 0 failing endpoints, worst from the strobe port register through the timer's phase multiplexer into the allocator scan of u_sched; +519.5 ps from the inputs | `make synth` |
+| setup slack at 2778 ps, slow corner (WC) | >= 0 | +276.5 ps, 0 failing endpoints, worst from the strobe port register through the timer's phase multiplexer into the allocator's DRR registers in u_sched; +519.5 ps from the inputs | `make synth` |
 | hold slack at the fast corner (BC), before clock-tree synthesis | >= 0 | +16.7 ps | `make synth` |
 | triplicated registers that keep their three copies | all | 281 of 281 (11,740 flops per copy) | `make synth` |
 | worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 8 runs that finished (table under Layout); cfg_wbank_dense stopped twice in clock-tree synthesis with hold at -119.7 ps at best | `make pnr UNIT=name` |
@@ -128,22 +128,22 @@ Each figure was measured by the make target in its row on the default build (N_M
 | units laid out and passing | all seven | timer with health, input and select whole, dense by its latent-column slice, sched by one of its four slices (sched_format), cfg by its three logic slices (cfg_apb, cfg_settings, cfg_swap); conv, the slices sched_ring, sched_tbuf and sched_alloc and the weight-bank slices cfg_wbank_group and cfg_wbank_set not yet, cfg_wbank_dense missed twice (`feature:pnr`) | `make pnr` |
 | proofs | all pass, depth stated | 7 pass: tmr_voter, bank_swap, sched_slots, sched_guarantee and sched_scan complete by k-induction; sched_region and sched_words complete with four descriptor slots and bounded at 27 and 36 cycles with sixteen (see doc/formal.rst and `weakness:bounded-proofs`); `make formal-deep` to 90 cycles did not finish | `make formal` |
 
-The `make synth` rows come from a run with the eight units kept as hierarchy on commit d0738cd (738,891 cells, 94,072 flops, 98,458 um2, 1 h 13 min for the whole target on the shared machine).
-The one later RTL edit, the swap boundary of a stopped timer in vae_swap and its assertions in vae_cfg, was not synthesized.
-The setup margin of +4.0 ps sits on the path from the sampled strobe into the allocator scan, which placement will lengthen (`weakness:timing-margin`).
+The `make synth` rows come from a run with the eight units kept as hierarchy on commit 9fee9e6 (705,002 cells, 94,072 flops, 96,249 um2, 1 h 07 min for the whole target on the shared machine), whose RTL is the RTL of this landing.
+Its worst setup paths now end in the allocator's DRR registers, because the allocator's scan and counts were rebuilt as trees. The run before it, on commit d0738cd, met setup by +4.0 ps on the path into the allocator scan (`weakness:timing-margin`).
 
-The gate-level checks of `make pnr UNIT=gate` were last run on 2026-12-20 on the netlist of that `make synth` run and on the 731,406-cell netlist of the run before it. In Icarus both netlists leave reset from X with every control output known and the lanes at zero, and both pass the `topn` top-level case against the reference model with their flops started at 0 or 1 (about 23 minutes of simulation each). With the flops started at X the case fails on a BX bit that the three-valued simulation cannot resolve (`gate:case_topn_x` under Known issues).
 | unit | cells | area (um2) | flops | triplicated flops | worst setup slack at WC (ps) | worst hold slack at BC (ps) |
 |---|---|---|---|---|---|---|
-| u_timer | 794 | 125.2 | 168 | 168 | +1437.6 | +55.2 |
+| u_timer | 794 | 125.2 | 168 | 168 | +1530.1 | +55.2 |
 | u_input | 66,799 | 9,580.5 | 11,215 | 987 | +519.5 | +29.8 |
-| u_conv | 54,805 | 7,258.6 | 4,625 | 1,005 | +1553.3 | +16.7 |
-| u_dense | 99,963 | 12,951.8 | 7,010 | 1,206 | +1476.6 | +16.7 |
-| u_select | 19,965 | 2,934.1 | 3,332 | 1,365 | +1346.9 | +16.7 |
-| u_sched | 284,299 | 38,267.5 | 40,969 | 21,201 | +4.0 | +30.8 |
-| u_cfg | 207,560 | 26,550.9 | 25,532 | 8,067 | +1068.9 | +31.0 |
-| u_health | 4,684 | 785.3 | 1,215 | 1,215 | +401.6 | +46.1 |
-| top level | 22 | 3.7 | 6 | 6 | +933.2 | +27.8 |
+| u_conv | 54,900 | 7,263.3 | 4,625 | 1,005 | +1547.9 | +16.7 |
+| u_dense | 101,007 | 13,035.6 | 7,010 | 1,206 | +1505.0 | +16.7 |
+| u_select | 20,048 | 2,955.2 | 3,332 | 1,365 | +1449.7 | +16.7 |
+| u_sched | 280,678 | 37,937.9 | 40,969 | 21,201 | +276.5 | +30.8 |
+| u_cfg | 176,070 | 24,562.5 | 25,532 | 8,067 | +1071.0 | +31.5 |
+| u_health | 4,684 | 785.3 | 1,215 | 1,215 | +778.4 | +46.1 |
+| top level | 22 | 3.7 | 6 | 6 | +907.4 | +27.8 |
+
+The gate-level checks of `make pnr UNIT=gate` were last run on 2026-12-20 on the 738,891-cell netlist of the `make synth` run on commit d0738cd and on the 731,406-cell netlist of the run before it. They have not been run on the netlist of commit 9fee9e6, because the Icarus build of a full netlist takes about 8.5 GB and a layout was running. In Icarus both netlists leave reset from X with every control output known and the lanes at zero, and both pass the `topn` top-level case against the reference model with their flops started at 0 or 1 (about 23 minutes of simulation each). With the flops started at X the case fails on a BX bit that the three-valued simulation cannot resolve (`gate:case_topn_x` under Known issues).
 
 Sched, dense and cfg are too large to lay out whole on this machine, so the whole units will not be laid out, and each is covered by slices instead.
 Their cell and flop counts come from the synthesis step of `make pnr UNIT=name`, which synthesizes the slice alone and flat.
