@@ -123,9 +123,9 @@ Each figure was measured by the make target in its row on the default build (N_M
 | setup slack at 2778 ps, slow corner (WC) | >= 0 | +276.5 ps, 0 failing endpoints, worst from the strobe port register through the timer's phase multiplexer into the allocator's DRR registers in u_sched; +519.5 ps from the inputs | `make synth` |
 | hold slack at the fast corner (BC), before clock-tree synthesis | >= 0 | +16.7 ps | `make synth` |
 | triplicated registers that keep their three copies | all | 281 of 281 (11,740 flops per copy) | `make synth` |
-| worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 8 runs that finished (table under Layout); cfg_wbank_dense stopped twice in clock-tree synthesis with hold at -119.7 ps at best | `make pnr UNIT=name` |
-| unrouted nets and router DRC violations, each unit or slice laid out | 0 | 0 unrouted and 0 DRC in all 8 | `make pnr UNIT=name` |
-| units laid out and passing | all seven | timer with health, input and select whole, dense by its latent-column slice, sched by one of its four slices (sched_format), cfg by its three logic slices (cfg_apb, cfg_settings, cfg_swap); conv, the slices sched_ring, sched_tbuf and sched_alloc and the weight-bank slices cfg_wbank_group and cfg_wbank_set not yet, cfg_wbank_dense missed twice (`feature:pnr`) | `make pnr` |
+| worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 9 runs that finished (table under Layout); cfg_wbank_dense stopped twice in clock-tree synthesis with hold at -119.7 ps at best | `make pnr UNIT=name` |
+| unrouted nets and router DRC violations, each unit or slice laid out | 0 | 0 unrouted and 0 DRC in all 9 | `make pnr UNIT=name` |
+| units laid out and passing | all seven | timer with health, input and select whole, dense by its latent-column slice, sched by two of its four slices (sched_ring, sched_format), cfg by its three logic slices (cfg_apb, cfg_settings, cfg_swap); conv, the slices sched_tbuf and sched_alloc and the weight-bank slices cfg_wbank_group and cfg_wbank_set not yet, cfg_wbank_dense missed twice (`feature:pnr`) | `make pnr` |
 | proofs | all pass, depth stated | 7 pass: tmr_voter, bank_swap, sched_slots, sched_guarantee and sched_scan complete by k-induction; sched_region and sched_words complete with four descriptor slots and bounded at 27 and 36 cycles with sixteen (see doc/formal.rst and `weakness:bounded-proofs`); `make formal-deep` to 90 cycles did not finish | `make formal` |
 
 The `make synth` rows come from a run with the eight units kept as hierarchy on commit 9fee9e6 (705,002 cells, 94,072 flops, 96,249 um2, 1 h 07 min for the whole target on the shared machine), whose RTL is the RTL of this landing.
@@ -181,6 +181,7 @@ A unit laid out alone sees its inputs launched from an ideal clock edge while it
 | cfg_apb | vae_apb, N_MODULES 1, N_LANES 4, utilization 30% | 380a084 | 2,956 / 4,023 | 423.8 | 37.8% | +603.3 / +856.5 | +1.7 / +10.7 | 0 | 0 | 8 | 21 min | pass |
 | cfg_swap | vae_swap, N_MODULES 1, N_LANES 4 | 84fdda1 | 312 / 366 | 53.7 | 45.1% | +726.5 / +909.8 | +4.5 / +10.0 | 0 | 0 | 4 | 5 min | pass |
 | input | vae_input, N_MODULES 1 | 1ef9629 | 36,554 / 40,495 | 5,367.6 | 43.7% | +31.0 / +1,024.5 | +78.0 / +26.1 | 0 | 0 | 4,734 | 1 h 37 min, 12.1 GB peak | pass |
+| sched_ring | vae_ring, N_MODULES 1 | 1ef9629 | 33,750 / 36,972 | 5,307.5 | 43.6% | +24.3 / +506.4 | +109.9 / +43.4 | 0 | 0 | 924 | 1 h 51 min, 12.6 GB peak | pass |
 
 The first cfg_apb run stopped in I/O placement because its 1,410 ports outnumbered the pin sites of a die at 40% utilization, so cfg_apb is laid out at 30%.
 The first dense_column run stopped in clock-tree synthesis, where the hold repair reached the default buffer limit with 1,025 endpoints still failing, and that led to syn/pnr_hold.tcl.
