@@ -78,7 +78,7 @@ UNIT_PARAMS_cfg_wbank_group = BASE 0 WORDS 48
 
 # cfg_apb has more ports than the default die has pin sites, so its die is made larger.
 UNIT_CORE_UTILIZATION_cfg_apb = 30
-# cfg_wbank_dense has about as many ports for its cell area as cfg_apb, so it gets the same die.
+# cfg_wbank_dense (1,636 ports) fits the default die now, but keeps 30% until its wrapper passes.
 UNIT_CORE_UTILIZATION_cfg_wbank_dense = 30
 
 ifneq ($(UNIT),)
