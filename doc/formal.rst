@@ -2,6 +2,9 @@ Proofs
 ======
 
 ``make formal`` runs every SymbiYosys proof below ``dv/formal``.
+Each proof folder has a ``run.sh`` that hands its ``.sby`` file and task names to ``dv/formal/run_sby.sh``, which runs sby once per task in the build folder and prints a PASS or FAIL line for each task.
+A task passes only when sby exits with 0 and its status file reads PASS.
+A failed or undecided proof, a time-out, an sby error and a missing status file all fail the task.
 Each harness states its properties as immediate assertions, because the proof flow reads SystemVerilog through read_slang and takes no implication or sequence.
 The same properties are written as concurrent assertions in the RTL, so every Verilator simulation checks them too.
 A proof in prove mode is complete (k-induction).
@@ -69,7 +72,7 @@ The facts that one scheduler proof takes from another are discharged as follows:
 This is sound, because the shape in a cycle depends only on commits in earlier cycles, and the commit rule in a cycle is proved from the shape up to that cycle, so an induction over the cycles gives both.
 The buffer's environment in ``sched_region`` contains the one in ``sched_words`` (any commit cycle, any flush, any tag crossing).
 
-The four-slot tasks read a copy of the package with DESCRIPTORS 4 and DESC_W 2, which ``run.sh`` writes from ``vae_pkg.sv`` and checks before the run.
+The four-slot tasks read a copy of the package with DESCRIPTORS 4 and DESC_W 2, which the runner writes from ``vae_pkg.sv`` with ``small_pkg.sh`` and checks before the run.
 The buffer and the allocator hold the same logic at both sizes, because every descriptor index is taken modulo DESCRIPTORS with one wrap bit, and no rule depends on the number of slots except that a full queue refuses a record.
 We take the four-slot proofs as the unbounded argument for sixteen slots.
 That step is an argument and not a proof, so the sixteen-slot bmc tasks stay in ``make formal``.
