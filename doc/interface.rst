@@ -99,8 +99,8 @@ Every register, setting and counter returns to its reset value, both weight bank
 In the first cycle with ``i_rst_n`` low, before the first reset edge, every output still shows its value from before.
 An APB access phase in that cycle can therefore complete with PREADY high.
 Its write is lost to the reset, and its read data is from before the reset.
-An access whose setup phase falls in a cycle with ``i_rst_n`` low is not decoded.
-If the requester holds it into the first cycle with ``i_rst_n`` high, it completes in the second with read data zero, no PSLVERR and no effect.
+An access whose setup phase falls in a cycle with ``i_rst_n`` low is not decoded, and an access that is still stalled at the first reset edge is dropped.
+If the requester holds either into the first cycle with ``i_rst_n`` high, it completes in the second with read data zero, no PSLVERR and no effect.
 
 After reset, ``o_pready`` is low in the first cycle with ``i_rst_n`` high and follows the access from the second.
 Apart from PREADY, the first cycle with ``i_rst_n`` high is an ordinary cycle, so an APB setup phase, a link word or a strobe on the pin in that cycle is taken.
@@ -390,10 +390,11 @@ Every setting has a shadow copy (written over APB), an input-active copy and an 
 Software writes the shadow settings and the shadow weight bank, then writes ``SWAP_CMD``.
 
 - The swap is pending from the access cycle of the ``SWAP_CMD`` write (the cycle with ``i_penable`` and ``o_pready`` high) until the first boundary X at least 3 cycles later. A write whose setup phase is in phase 0 to 5 of crossing k therefore takes effect at X = k + 1, and one whose setup phase is in phase 6 to 8 at X = k + 2. A relock boundary counts as a boundary here, so a relock within two cycles of the access cycle moves X to the boundary after it.
-- At X the shadow settings are checked (Checks). On success the input-active settings and, for a bank swap, the active bank switch at X. The output-active settings switch at the allocation of crossing X + L_new and are used for crossings from X + L_new on.
+- At X the shadow settings are checked (Checks). On success the input-active settings and, for a bank swap, the active bank switch at X. The output-active settings are used for crossings from X + L_new on. They switch in the boundary of crossing X + L_new - 1, where the allocation of crossing X + L_new starts, so a read of an output-active register whose setup phase is in that cycle or later returns the new value.
 - The swap is busy from X until crossing X + L_new starts. A refused swap is never busy.
 - A ``SWAP_CMD`` write while a swap is pending or busy returns PSLVERR and is ignored. A ``SWAP_CMD`` write of 0 does nothing.
-- While a swap is pending and in boundary X itself, writes to the shadow settings and the shadow bank stall (PREADY low), so a stalled write completes in cycle X + 1 at the earliest. The stall covers X because the shadow settings are checked in that cycle. After a bank swap, shadow-bank writes also stall until the boundary of X + 2.
+- While a swap is pending and in boundary X itself, writes to the shadow settings and the shadow bank stall (PREADY low), so a stalled write completes in cycle X + 1 at the earliest. The stall covers X because the shadow settings are checked in that cycle. After an accepted bank swap, shadow-bank writes also stall until the boundary of X + 2. A refused swap sets no such hold.
+- An access that returns PSLVERR never stalls. It completes in its first access cycle, also at a shadow address while a swap is pending, in X and during the bank-write hold.
 
 While the timer is stopped, from reset until the first boundary, every cycle counts as a boundary in these rules, and nothing else changes.
 X + k is then the k-th boundary after X under the same rule, for the busy count, the output-active switch (boundary X + L_new - 1) and the bank-write hold.
@@ -439,7 +440,9 @@ Latency changes
 ~~~~~~~~~~~~~~~
 
 When L decreases at X, fixed records of input crossings before X that are due at or after X + L_new are discarded, one count per module record on ``FIXED_DISCARD``.
-Fixed records that a flush discards are never counted there, so a relock at or after X ends the counting of the records still in the rings.
+The record of module m due in crossing d is discarded when the record of the same module from input crossing c = d - L_new takes its place in the ring, and it is counted in cycle P + 3m + 16, with P the boundary of crossing c, as a weight error would be.
+A register read returns the count when its setup phase is in cycle P + 3m + 17 or later.
+A flush at a relock boundary F discards without counting the records whose count cycle is F or later.
 When L increases, crossings X + L_old to X + L_new - 1 have no bound input crossing.
 
 Weight banks
@@ -732,7 +735,7 @@ These rules settle cases that the sections above leave open.
 - A shadow-bank write that stalled lands in the bank that is the shadow bank when it completes.
 - ``FIXED_DISCARD`` counts masked (zero) fixed records as well.
 - ``IRQ_ENABLE`` stores only the bits of modules that exist.
-- A drop at the allocation of crossing c is counted during crossing c - 1, and a fixed discard within L_old crossings after X. The cycle within the crossing is not specified, so software that must see a count reads it one crossing later.
+- A drop at the allocation of crossing c is counted during crossing c - 1. The cycle within the crossing is not specified, so software that must see a count reads it one crossing later.
 - One watchdog report can count several events, one for each module flag that is set.
 
 Fault injection points
