@@ -248,7 +248,8 @@ module vae_apb
   end
 
   always_ff @(posedge i_clk) begin
-    if (setup) read_r <= read_nxt;
+    if (!i_rst_n) read_r <= '0;
+    else if (setup) read_r <= read_nxt;
   end
 
   // TRANSFER STATE
