@@ -716,8 +716,8 @@ Requests that meet
      - the counter is cleared and the event is lost
    * - two frames completing in one crossing
      - the later good frame is kept
-   * - realign command and a frame completing in the same cycle
-     - the frame is not stored
+   * - realign command and a link word of that module in its access cycle
+     - the word is dropped and the search starts with the next valid word, so a frame that would have completed in that cycle is not stored and a sync word in that cycle starts no candidate
 
 Details
 -------
