@@ -27,36 +27,36 @@ A proof in bmc mode is bounded, and its depth is the number of clock cycles from
      - ``bank_swap``
      - prove, k-induction depth 8, smtbmc with Yices
      - N_MODULES 1, weight storage replaced by an empty stand-in that cannot reach the bank pointer
-     - 5 s
+     - 6 s
    * - fixed slots are never displaced: the slot map depends only on the output-side settings
      - ``sched_slots``
      - prove, k-induction depth 4, smtbmc with Yices
      - N_MODULES 2, N_LANES 5
-     - 19 s
+     - 20 s
    * - every unmasked module gets its guaranteed words each crossing (a[m] >= min(g, E)), grants stay within cap and eligible words, and the pool is kept full
      - ``sched_guarantee``
      - prove, k-induction depth 6, smtbmc with Bitwuzla, and two covers at depth 8
      - N_MODULES 2, N_LANES 5
-     - 357 s, covers 45 s
+     - 408 s, covers 56 s
    * - the scan picks the first ready records in queue order and they hold at least min(E, 7) words, and every word of a send list names the record and kind that the fetched records give
      - ``sched_scan``
      - prove, k-induction depth 1 (every state of the scan phase), smtbmc with Bitwuzla
      - N_MODULES 1, N_LANES 4, with sixteen and with four descriptor slots
-     - 44 s with sixteen slots, 4 s with four
+     - 61 s with sixteen slots, 5 s with four
    * - buffer pointers never leave their module's region, and writes land only in free space
      - ``sched_region``
      - prove, k-induction depth 1, smtbmc with Bitwuzla, with four descriptor slots, and bmc depth 27 (three crossings) with sixteen, depth 90 under ``make formal-deep``
      - N_MODULES 2, and N_MODULES 1 with four slots
-     - 42 s and 29 s with four slots (N_MODULES 2 and 1), 155 s with sixteen, deep not finished
+     - 51 s and 37 s with four slots (N_MODULES 2 and 1), 182 s with sixteen, deep not finished
    * - no threshold word is lost or duplicated except by a flagged truncation (pushed = sent + dropped + queued, every drop counted)
      - ``sched_words``
      - prove, k-induction depth 1, smtbmc with Bitwuzla, with four descriptor slots, and bmc depth 36 (four crossings) with sixteen, depth 90 under ``make formal-deep``
      - N_MODULES 1, N_LANES 4, fixed-record rings and lane formatter replaced by empty stand-ins
-     - 261 s with four slots, 107 s with sixteen, deep not finished
+     - 306 s with four slots, 130 s with sixteen, deep not finished
 
 The times are wall-clock times of one ``make formal`` run with two jobs on the shared build machine, so they move with its load, and a proof with several tasks runs them one after another.
-The run took about 10 minutes, and the seven proofs used about 20 CPU minutes.
-``sched_guarantee`` took 176 s in the run before, which read the allocator before its scan was rebuilt as balanced trees.
+The run took 11 min 48 s beside two layouts and a parameter sweep, and the seven proofs used about 22 CPU minutes.
+``sched_guarantee`` took 176 s in an earlier run, which read the allocator before its scan was rebuilt as balanced trees.
 The harness of ``sched_slots`` follows the formatter's lane register, which a relock flush clears.
 Its harness assumes that a flush falls only on phase 0 and never right after the last phase, because the timer flushes only at a relock boundary.
 The deep figures are from ``make formal-deep``, which is not part of ``make ci``.
