@@ -48,6 +48,7 @@ class Scenario:
         self.busy = {}
         self.flooding = None
         self.checks = []
+        self.refusing = False  # the case expects refused swaps
 
     # TIME AND BX
     def at(self, k, p=2):
@@ -521,6 +522,7 @@ def case_back_to_back_swaps(s):
 
 def case_refused_swaps(s):
     x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    s.refusing = True
     bad = [
         (1, {0: mode_word(2, count=12), 1: mode_word(1), 2: mode_word(1)}, {}, 8),
         (2, {0: mode_word(2, count=7), 1: mode_word(2, count=7), 2: mode_word(3)}, {2: quota_word(0, 6, 1)}, 8),
@@ -1572,12 +1574,21 @@ def swap_rule_boundaries(a, first):
     return [c for c in range(a + 1, a + 4 * CYCLES) if c < first or (c - first) % CYCLES == 0]
 
 
+def swap_marks(a, first=0):
+    """X and the boundary of X + 2 for a SWAP_CMD access cycle a."""
+    boundaries = swap_rule_boundaries(a, first)
+    x = [c for c in boundaries if c >= a + 3][0]
+    return x, boundaries[boundaries.index(x) + 2]
+
+
 class StallRounds:
     def __init__(self, s, settings):
         self.s = s
         self.settings = list(settings)  # (addr, data) pairs written in turn
         self.plan = []
         self.swaps = []
+        self.refused = []
+        self.errors = []
 
     def probe(self, kind, setup, bits, word):
         s = self.s
@@ -1594,28 +1605,38 @@ class StallRounds:
             return s.write(SWAP_CMD, bits)
         if kind == "other":
             return s.write(IRQ_ENABLE, 0)
+        if kind == "pslverr":
+            index = s.write(pslverr_address(s, len(self.errors)), int(s.rng.integers(1 << 32)))
+            self.errors.append(index)
+            return index
         return s.read(SWAP_STATUS)
 
-    def round(self, setup, bits, probes, first=0, word=154):
+    def round(self, setup, bits, probes, first=0, word=154, refused=False):
         """SWAP_CMD set up in cycle setup, then the probes; bank probes write the given word."""
         a = setup + 1
         self.swaps.append(swap_cmd_at(self.s, setup, bits))
-        boundaries = swap_rule_boundaries(a, first)
-        x = [c for c in boundaries if c >= a + 3][0]
-        h = boundaries[boundaries.index(x) + 2]
+        self.refused.append(refused)
+        x, h = swap_marks(a, first)
         for reference, offset, kind in probes:
             start = {"a": a, "x": x, "h": h}[reference] + offset
-            release = {"settings": x + 1, "bank": h if bits & 2 else x + 1}.get(kind, start + 1)
+            hold = h if bits & 2 and not refused else x + 1
+            release = {"settings": x + 1, "bank": hold}.get(kind, start + 1)
             index = self.probe(kind, start, bits, word)
             self.plan.append((index, start, max(start + 1, release), kind))
 
     def require(self):
-        plan, swaps = self.plan, self.swaps
+        plan, swaps, errors = self.plan, self.swaps, self.errors
 
         def check(model, expect):
             refused = [index for index in swaps if model.apb_ops[index]["err"]]
             if refused:
                 raise ValueError("SWAP_CMD operations %s return PSLVERR" % refused)
+            outcomes = [code != 0 for _, code in model.swap_log[-len(swaps):]]
+            if outcomes != self.refused:
+                raise ValueError("refused swaps %s, the rounds want %s" % (outcomes, self.refused))
+            accepted = [index for index in errors if not model.apb_ops[index]["err"]]
+            if accepted:
+                raise ValueError("shadow writes %s return no PSLVERR" % accepted)
             ends = {}
             for line in expect:
                 fields = line.split()
@@ -1633,6 +1654,14 @@ class StallRounds:
             return "%d probes complete in the cycles the stall rules give, %d of them after a stall" % (
                 len(plan), stalled)
         self.s.require(check)
+
+
+def pslverr_address(s, i):
+    """A write address in a shadow range that returns PSLVERR: a bank-window word above 162, or a missing module."""
+    if s.n_modules < 3 and i % 2:
+        offset = (0x00, 0x04, 0x40, 0x6C)[i // 2 % 4]
+        return page(s.n_modules + i // 8 % (3 - s.n_modules), offset)
+    return 0x400 + 4 * (vm.BANK_WORDS + i * 37 % (256 - vm.BANK_WORDS))
 
 
 def stopped_start(s, start, first):
@@ -1770,6 +1799,345 @@ def case_stall_settings_pending(s):
     s.command("Q", start)
 
 
+# RESET, PSLVERR, OUTPUT SWITCH AND DISCARD CASES
+RESET_WRITES = (
+    ("settings", "a", 2, 1),
+    ("settings", "a", 2, 3),
+    ("settings", "x", -1, 2),
+    ("settings", "x", 0, 1),
+    ("settings", "x", 0, 4),
+    ("settings", "x", 1, 1),
+    ("settings", "x", 1, 3),
+    ("bank", "x", 2, 1),
+    ("bank", "x", 2, 3),
+    ("bank", "x", 9, 2),
+    ("bank", "h", -1, 1),
+    ("bank", "h", -1, 3),
+    ("bank", "h", 0, 1),
+    ("bank", "h", 0, 2),
+)
+RESET_READS = (
+    (-1, 1, 0x000, 0x000),
+    (0, 3, 0x000, G_LINK),
+    (-1, 4, G_LINK, 0x0FC),
+    (0, 2, 0x004, 0x400 + 4 * 200),
+    (-1, 3, page(0, 0x40), 0x06C),
+)
+
+
+def case_reset_stalled_access(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    plan = []
+    k = x + 10
+
+    # STALLED WRITES
+    # A settings write waits for a pending swap and a bank write for the
+    # hold of a bank swap. The reset starts while the write is stalled, or
+    # in the cycle that releases it, where the write completes and is lost.
+    for i, (kind, reference, offset, length) in enumerate(RESET_WRITES):
+        setup = CYCLES * k + (2, 7)[i % 2]
+        swap_cmd_at(s, setup, 1 if kind == "settings" else 2)
+        a = setup + 1
+        x_cycle, h = swap_marks(a)
+        word = 0x400 + 4 * (10 + i)
+        if kind == "settings":
+            s.cursor = a + 1
+            index = s.write(G_LATENCY, 11)
+            release = x_cycle + 1
+        else:
+            s.cursor = x_cycle + 1
+            index = s.write(word, 0x5A5A0000 + i)
+            release = h
+        start = {"a": a, "x": x_cycle, "h": h}[reference] + offset
+        s.reset(start // CYCLES, start % CYCLES, length)
+        plan.append((index, start if release == start else start + length + 1, 0, 0))
+
+        # The reads show that the write had no effect.
+        s.cursor = start + length + 2
+        for addr in (G_LATENCY, SWAP_STATUS, 0x060, word, word + 0x400):
+            plan.append((s.read(addr), None, 8 if addr in (G_LATENCY, 0x060) else 0, 0))
+        k = (start + length) // CYCLES + 3
+
+    # HELD READS
+    # A read of a register that is not zero completes just before the reset
+    # or in its first cycle, and the read after it is set up in reset.
+    # G_LINK is not zero after reset either, so only an undecoded read of it
+    # returns zero.
+    ident = 0x56414501
+    for lead, length, before, held in RESET_READS:
+        start = CYCLES * k + 4
+        s.cursor = start + lead - 1
+        value = {0x000: ident, G_LINK: 0x333, 0x004: s.n_modules | s.n_lanes << 4, page(0, 0x40): 0x80808080}[before]
+        plan.append((s.read(before), start + lead, value, 0))
+        s.reset(k, 4, length)
+        s.cursor = start if lead < 0 else start + 1
+        plan.append((s.read(held), start + length + 1, 0, 0))
+        plan.append((s.read(0x000), None, ident, 0))
+        k += 3
+    s.command("Q", k + 2)
+
+    # Completion cycles of None are checked against the E lines only.
+    exact = [entry for entry in plan if entry[1] is not None]
+    values = [(index, rdata, err) for index, _, rdata, err in plan]
+
+    def check(model, expect):
+        for index, rdata, err in values:
+            op = model.apb_ops[index]
+            if (op["rdata"], op["err"]) != (rdata, err):
+                raise ValueError("operation %d returns %08x, %d, the rules give %08x, %d" % (
+                    index, op["rdata"], op["err"], rdata, err))
+        for index, done, _, _ in exact:
+            if model.apb_ops[index]["done"] != done:
+                raise ValueError("operation %d completes in cycle %d, the rules give %d" % (
+                    index, model.apb_ops[index]["done"], done))
+        dropped = sum(model.apb_ops[index]["dropped"] for index, _, _, _ in exact)
+        return "%d accesses around resets complete as the rules give, %d of them dropped while stalled" % (
+            len(exact), dropped)
+    s.require(check)
+
+
+PSLVERR_PHASES = (0, 5, 6, 8)
+
+
+def case_stall_pslverr_shadow(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    rounds = StallRounds(s, [])
+
+    # RUNNING TIMER
+    # PSLVERR writes run back to back from the cycle after the SWAP_CMD
+    # access to the cycle after X + 2, on both parities.
+    k = x + 10
+    for bits in (1, 2, 3):
+        for phase in PSLVERR_PHASES:
+            for parity in (1, 2):
+                a = CYCLES * k + phase + 1
+                _, h = swap_marks(a)
+                probes = [("a", offset, "pslverr") for offset in range(parity, h - a + 2, 2)]
+                rounds.round(a - 1, bits, probes)
+                k += 11
+
+    # STOPPED TIMER
+    start = k + 2
+    first = start + 12
+    cycle = stopped_start(s, start, first) + 2
+    for bits in (1, 2, 3):
+        for parity in (1, 2):
+            rounds.round(cycle, bits, [("a", offset, "pslverr") for offset in range(parity, 8, 2)],
+                         first=CYCLES * first)
+            cycle += 16
+    rounds.require()
+    s.command("Q", first + 12)
+
+
+REFUSED_LEADS = ((1, -3), (4, -2), (6, -1), (8, 0), (2, 1))
+
+
+def case_stall_refused_bank(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    s.refusing = True
+
+    # An L of 5 fails check 7, so every swap below is refused.
+    s.at(x + 8, 1)
+    s.write(G_LATENCY, 5)
+    rounds = StallRounds(s, [(G_LATENCY, 5)])
+    words = []
+
+    # RUNNING TIMER
+    # One bank write starts its access phase before X, in X, in X + 1 or
+    # in the cycle after, and the writes behind it run back to back to the
+    # cycle after the boundary of X + 2.
+    k = x + 10
+    for bits in (2, 3):
+        for phase, lead in REFUSED_LEADS:
+            a = CYCLES * k + phase + 1
+            x_cycle, h = swap_marks(a)
+            done = max(x_cycle + 1, x_cycle + lead + 1)
+            probes = [("x", lead, "bank")] + [("x", offset, "bank") for offset in range(done + 1 - x_cycle,
+                                                                                          h - x_cycle + 2, 2)]
+            words.append(20 + len(words))
+            rounds.round(a - 1, bits, probes, word=words[-1], refused=True)
+            k += 5
+
+    # STOPPED TIMER
+    start = k + 2
+    first = start + 12
+    cycle = stopped_start(s, start, first) + 2
+    s.cursor = cycle - 2
+    s.write(G_LATENCY, 5)
+    for bits in (2, 3):
+        for lead in (-2, -1, 0, 1):
+            probes = [("x", lead, "bank")] + [("x", offset, "bank") for offset in range(max(1, lead + 1) + 1, 5, 2)]
+            words.append(20 + len(words))
+            rounds.round(cycle, bits, probes, first=CYCLES * first, word=words[-1], refused=True)
+            cycle += 12
+    s.cursor = max(s.cursor, CYCLES * (first + 2))
+    for word in words:
+        s.read(0x400 + 4 * word)
+        s.read(0x800 + 4 * word)
+    rounds.require()
+    s.command("Q", first + 12)
+
+
+SWITCH_REGISTERS = (0x06C, page(0, 0x84), page(1, 0x88))
+SWITCH_RELOCKS = (None, -1, 0, 1)
+
+
+def switch_values(latency):
+    """Output-active L, module 0 QUOTA and module 1 output MODE for each L of the case."""
+    if latency == 7:
+        return {0x06C: 7, page(0, 0x84): quota_word(3, 5, 2), page(1, 0x88): 0x32}
+    return {0x06C: 12, page(0, 0x84): quota_word(), page(1, 0x88): 0x41}
+
+
+def case_output_switch_reads(s):
+    x = configure(s, 0, modes=encoder_modes(s), latency=12, bank=False)
+    rounds = []
+    k = x + 13
+
+    # Each round reads the three registers in turn over crossings X + L - 3
+    # to X + L + 1. Six turns shift the reads by one cycle and one register,
+    # so every cycle of the window sees every register.
+    for relock in SWITCH_RELOCKS:
+        for turn in range(6):
+            for new in (7, 12):
+                s.at(k, 1)
+                s.write(G_LATENCY, new)
+                s.write(page(0, 0x04), switch_values(new)[page(0, 0x84)])
+                s.write(page(1, 0x00), mode_word(2, count=3) if new == 7 else mode_word(1))
+                x_crossing = s.swap(k + 1, 1, 1)
+                swap_index = s.operations - 1
+
+                # The third strobe pin of the relock is in the crossing
+                # before the boundary it makes, X + L - 1 + relock.
+                if relock is not None:
+                    j = x_crossing + new - 4 + relock
+                    move_strobe(s, j, 4, 3)
+                    s.segments.append((j + 3, s.dut_crossing(j + 2) + 2))
+                s.cursor = CYCLES * (x_crossing + new - 3) + turn % 2
+                reads = []
+                while s.cursor < CYCLES * (x_crossing + new + 2):
+                    register = SWITCH_REGISTERS[(len(reads) + turn // 2) % 3]
+                    reads.append((s.read(register), register))
+                rounds.append((relock, new, swap_index, reads))
+                k = x_crossing + new + 4
+    s.command("Q", k + 2)
+
+    def check(model, expect):
+        marks = [t for t, kind, _ in model.boundaries if kind in ("L", "R")]
+        seen = {}
+        for relock, new, swap_index, reads in rounds:
+            swap_op = model.apb_ops[swap_index]
+            landed = [t for t in model.swap_cycles if t > swap_op["done"]][0]
+            after = [t for t in marks if t > landed]
+            window, switch, end = after[new - 3], after[new - 2], after[new]
+            old_values, new_values = switch_values(19 - new), switch_values(new)
+            for index, register in reads:
+                op = model.apb_ops[index]
+                wanted = (new_values if op["setup"] >= switch else old_values)[register]
+                if op["rdata"] != wanted:
+                    raise ValueError("read of %03x set up in cycle %d returns %x, the switch in cycle %d gives %x" % (
+                        register, op["setup"], op["rdata"], switch, wanted))
+                if window <= op["setup"] < end:
+                    seen.setdefault((relock, new, end - window), set()).add((op["setup"] - window, register))
+        for (relock, new, length), pairs in seen.items():
+            if pairs != {(offset, register) for offset in range(length) for register in SWITCH_REGISTERS}:
+                raise ValueError("reads with relock %s and L %d leave cycles of the window out" % (relock, new))
+        return "%d rounds read every output-active register in every cycle from X + L - 2 to X + L" % len(rounds)
+    s.require(check)
+
+
+DISCARD_RELOCKS = {
+    16: ((0, 4), (1, 6), (1, 7), (2, 0), (2, 1), (2, 3), (2, 4), (6, 5), (10, 6), (10, 7), (11, 0), (11, 4),
+         (12, 2)),
+    8: ((0, 4), (1, 6), (1, 7), (2, 0), (2, 1), (2, 3), (2, 4), (3, 6), (3, 7), (4, 2)),
+}
+
+
+COUNT_LAST = 3 * 2 + vm.COUNT_CYCLE  # count cycle of module 2 after its boundary
+
+
+def discard_modes(variant, decreased):
+    if variant == "topn":
+        return {0: mode_word(2, count=4), 1: mode_word(1), 2: mode_word(2, count=2)}
+    if variant == "threshold" and decreased:
+        return {0: mode_word(1), 1: mode_word(1), 2: mode_word(3, threshold=THRESHOLD)}
+    return {m: mode_word(1) for m in range(3)}
+
+
+def discard_case(old, new, variant):
+    def case(s):
+        x = configure(s, 0, modes=discard_modes(variant, False), quotas={2: quota_word(2, 4, 1)}, latency=old,
+                      weights=showers.load_weights())
+        runs = []
+        quiet = []
+        k = x + old + 2
+        s.at(k - 2, 2)
+        baseline = s.read(COUNTER["FIXED_DISCARD"])
+
+        # Two runs without a relock read FIXED_DISCARD back to back on both
+        # parities over the count cycles, and each later run relocks with
+        # its third strobe pin in phase p of crossing X + r.
+        for relock in [None, None] + list(DISCARD_RELOCKS[old]):
+            s.at(k, 0)
+            s.write(G_LATENCY, new)
+            if variant == "threshold":
+                s.write(page(2, 0x00), discard_modes(variant, True)[2])
+            x_crossing = s.swap(k, 4, 1)
+            reads = []
+            if relock is None:
+                s.cursor = CYCLES * x_crossing + 14 + len(runs)
+                while s.cursor < CYCLES * (x_crossing + old - new - 1) + COUNT_LAST + 4:
+                    reads.append(s.read(COUNTER["FIXED_DISCARD"]))
+                settle = x_crossing + old - new + 3
+            else:
+                r, p = relock
+                move_strobe(s, x_crossing + r - 2, p, 3)
+                s.segments.append((x_crossing + r + 1, s.dut_crossing(x_crossing + r) + 2))
+                quiet.append((x_crossing + r - 3, x_crossing + r + 5))
+                settle = x_crossing + max(r + 6, new + 1)
+            s.at(settle, 2)
+            total = s.read(COUNTER["FIXED_DISCARD"])
+            runs.append((relock, x_crossing, reads, total))
+
+            # back to the old L, with enough crossings after it to fill the ring
+            s.write(G_LATENCY, old)
+            if variant == "threshold":
+                s.write(page(2, 0x00), mode_word(1))
+            back = s.swap(settle + 1, 1, 1)
+            k = back + old + 1
+        end = k + 4
+        s.stream(x - 5, end - 6, range(3), batch_source(s, 64),
+                 skip=lambda k, m: any(first <= k <= last for first, last in quiet))
+        require_bx_match(s)
+        s.command("Q", end)
+
+        def check(model, expect):
+            before = apb_result(expect, baseline)
+            counts = []
+            for relock, x_crossing, reads, total in runs:
+                # counts in cycles P + 3m + 16, relative to the boundary of X
+                cycles = [CYCLES * c + 3 * m + 16 for c in range(old - new) for m in range(3)]
+                if relock is not None:
+                    flush = CYCLES * relock[0] + relock[1] + 1
+                    cycles = [cycle for cycle in cycles if cycle < flush]
+                for index in reads:
+                    setup = model.apb_ops[index]["setup"] - CYCLES * x_crossing
+                    wanted = before + sum(cycle < setup for cycle in cycles)
+                    if apb_result(expect, index) != wanted:
+                        raise ValueError("FIXED_DISCARD read at X + %d cycles returns %d, not %d" % (
+                            setup, apb_result(expect, index), wanted))
+                value = apb_result(expect, total)
+                if value - before != len(cycles):
+                    raise ValueError("relock %s: %d discards counted, the rule gives %d" % (
+                        relock, value - before, len(cycles)))
+                counts.append(value - before)
+                before = value
+            return "L %d to %d, discards counted without a relock and per relock (r, p) %s: %s" % (
+                old, new, list(DISCARD_RELOCKS[old]), counts)
+        s.require(check)
+    return case
+
+
 def sweep_case(s):
     n, lanes = s.n_modules, s.n_lanes
     encoder = {m: mode_word(1 if 1 + 2 * (m + 1) <= lanes else 0) for m in range(n)}
@@ -1839,6 +2207,16 @@ CASES = {
     "review_t1_swap_stopped": (3, 7, 65, case_review_t1_swap_stopped),
     "stall_bank_hold": (3, 7, 66, case_stall_bank_hold),
     "stall_settings_pending": (3, 7, 67, case_stall_settings_pending),
+    "reset_stalled_access": (3, 7, 70, case_reset_stalled_access),
+    "stall_pslverr_shadow": (3, 7, 71, case_stall_pslverr_shadow),
+    "stall_pslverr_shadow_m2": (2, 5, 72, case_stall_pslverr_shadow),
+    "stall_refused_bank": (3, 7, 73, case_stall_refused_bank),
+    "output_switch_reads": (3, 7, 74, case_output_switch_reads),
+    "discard_relock_16_to_6": (3, 7, 75, discard_case(16, 6, "encoder")),
+    "discard_relock_8_to_6": (3, 7, 76, discard_case(8, 6, "encoder")),
+    "discard_relock_topn_16_to_6": (3, 7, 77, discard_case(16, 6, "topn")),
+    "discard_relock_topn_8_to_6": (3, 7, 78, discard_case(8, 6, "topn")),
+    "discard_relock_to_threshold": (3, 7, 79, discard_case(16, 6, "threshold")),
 }
 for _modules in range(1, 4):
     for _lanes in range(4, 9):
@@ -1860,7 +2238,7 @@ def build(name, seed=None):
             name, model.notes["other_truncations"]))
     scenario.results = [check(model, expect) for check in scenario.checks]
     refused = [swap for swap in model.swap_log if swap[1]]
-    if refused and name != "refused_swaps":
+    if refused and not scenario.refusing:
         raise ValueError("%s: swaps refused by the model: %s" % (name, refused))
     return scenario, model, expect
 

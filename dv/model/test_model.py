@@ -341,17 +341,49 @@ def test_completion_cycles_of_stalled_writes():
     assert e_lines(commands[2:]) == ["E 0 1 7", "E 1 2 3", "E 2 2 5"]
 
 
-def test_open_completion_cycles_have_no_e_line():
-    # A PSLVERR bank-window write that meets a pending swap, the read that waits for it, and a bank write
-    # within two boundaries of a refused bank swap are left without an E line. The read set up after the
-    # open write has completed is pinned again.
+def test_pslverr_writes_and_refused_bank_swaps_do_not_stall():
+    # A bank-window write to word 170 meets the pending swap in cycle 13 and completes there with PSLVERR,
+    # and the read behind it is not delayed. After a refused bank swap with X in cycle 14, a bank write
+    # whose access phase starts in X stalls there only, and one starting in X + 1 completes at once.
     stalled = e_lines([at(10, "W", SWAP_CMD, 2), at(12, "W", 0x400 + 4 * 170, 1), at(12, "R", 0x000),
                        at(30, "R", 0x000)])
-    assert stalled[0] == "E 0 1 2" and stalled[3] == "E 3 3 4"
-    assert stalled[1].startswith("# operation 1 has no E line") and stalled[2].startswith("# operation 2 ")
+    assert stalled == ["E 0 1 2", "E 1 1 4", "E 2 1 6", "E 3 3 4"]
     refused = e_lines([at(2, "W", G_LATENCY, 5), at(10, "W", SWAP_CMD, 2), at(13, "W", 0x400, 1),
                        at(17, "W", 0x400, 2)])
-    assert refused[2].startswith("# operation 2 has no E line") and refused[3] == "E 3 2 0"
+    assert refused[2:] == ["E 2 1 6", "E 3 2 0"]
+    refused = e_lines([at(2, "W", G_LATENCY, 5), at(10, "W", SWAP_CMD, 2), at(14, "W", 0x400, 1)])
+    assert refused[2] == "E 2 1 6"
+
+
+def test_stalled_write_is_dropped_by_reset():
+    # X is cycle 14 and the settings write set up in 12 stalls in 13 and 14. A one-cycle reset in 14 drops
+    # it, so it completes in 16, the second cycle with i_rst_n high, and the shadow L keeps its reset
+    # value. With the reset in 15 the write completes there, and the reset clears it.
+    for reset, done in ((14, 16), (15, 15)):
+        model = played([("X", 1, reset - 9, 1), at(2, "W", G_LATENCY, 6), at(10, "W", SWAP_CMD, 1),
+                        at(12, "W", G_LATENCY, 9), at(20, "R", G_LATENCY), at(22, "R", 0x000)])
+        write, latency, ident = model.apb_ops[2:]
+        assert (write["done"], write["err"], write["dropped"]) == (done, 0, reset == 14)
+        assert (latency["rdata"], ident["rdata"]) == (8, 0x56414501)
+
+
+def test_fixed_discards_count_at_the_weight_error_cycle():
+    # L from 8 to 6 at X = crossing 21 (cycle 189) discards the masked encoder records of input crossings
+    # 19 and 20, which count in P + 3m + 16 of crossings 21 and 22: cycles 205, 208, 211, 214, 217 and 220.
+    swap = [("W", 20, 0, G_LATENCY, 6), ("W", 20, 2, SWAP_CMD, 1)]
+    reads = [at(t, "R", 0x0A0) for t in (205, 206, 220, 221)]
+    model = vm.Model(3, 7)
+    model.run(swap + reads + [("Q", 30)])
+    assert [op["rdata"] for op in model.apb_ops[2:]] == [0, 1, 5, 6]
+
+    # A relock boundary F in cycle 214 drops the counts of 214 and later, and one in 215 keeps 214.
+    totals = []
+    for pin in (6, 7):
+        strobes = [("S", k, pin) for k in (21, 22, 23)] + [("N", k) for k in (22, 23, 24)]
+        model = vm.Model(3, 7)
+        model.run(swap + strobes + [at(260, "R", 0x0A0), ("Q", 32)])
+        totals.append(model.apb_ops[2]["rdata"])
+    assert totals == [3, 4]
 
 
 def test_scrub_pass_counts_three_cycles_after_the_visit():

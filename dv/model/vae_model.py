@@ -482,7 +482,7 @@ class Model:
         self.swap_ticks = 0  # boundaries for the swap rules, every cycle while the timer is stopped
         self.busy_until = -1
         self.bank_stall_until = -1
-        self.refused_hold_until = -1  # the hold that a refused bank swap would give
+        self.discards = {}  # input crossing to the modules whose old fixed record it replaces
         self.last_refused = 0
         self.reason = 0
         self.active_bank = 0
@@ -508,6 +508,7 @@ class Model:
         self.bank_sequence = 0
         self.apb_bank_write = {}
         self.loose = []
+        self.clear_cycle = None
 
     # COUNTERS AND IRQ
     def count(self, name, module=None):
@@ -526,12 +527,10 @@ class Model:
     def check_loose(self, t, op):
         addr, data = op["addr"] & 0xFFC, op["data"]
         names = set()
-        if addr == 0x0A0 and not op["write"] and op["mask"]:
-            names.add("FIXED_DISCARD")
         if 0x100 <= addr < 0x400 and addr & 0xFF == 0xF8 and not op["write"] and op["mask"]:
             names.add(("TRUNC", (addr >> 8) - 1))
         if addr == 0x008 and op["write"] and data >> 8 & 1:
-            names |= {"FIXED_DISCARD"} | {("TRUNC", m) for m in range(self.n_modules)}
+            names |= {("TRUNC", m) for m in range(self.n_modules)}
         if addr == 0x018:
             bits = data if op["write"] else op["mask"]
             names |= {("TRUNC", m) for m in range(self.n_modules) if bits >> (8 + m) & 1}
@@ -606,6 +605,7 @@ class Model:
             module.slots = [None] * 8
         self.ring = {}
         self.pending_records = {}
+        self.discards = {}
         self.bank_events = [event for event in self.bank_events if event[3][0] != "discard"]
         heapq.heapify(self.bank_events)
 
@@ -632,6 +632,8 @@ class Model:
         self.swap_ticks += 1
         if self.swap_pending and t >= self.swap_min_cycle:
             self.apply_swap(c, t)
+        for m in self.discards.pop(c, ()):
+            self.bank_event(t + 3 * m + COUNT_CYCLE, FINISH, ("discard",))
         for module in self.modules:
             module.slots[c % 8] = None
         self.input_crossing(c)
@@ -660,8 +662,6 @@ class Model:
             self.raise_irq(IRQ_SWAP_REFUSED)
             self.last_refused = 1
             self.reason = code
-            if self.swap_bits & 2:
-                self.refused_hold_until = self.swap_ticks + 2
             return
         self.last_refused = 0
         latency_new = self.active.latency
@@ -670,15 +670,14 @@ class Model:
             self.active = self.shadow.copy()
             latency_new = self.active.latency
             if latency_new < latency_old and x is not None:
+                # Each record counts when input crossing due - L_new overwrites its ring slot, at the count
+                # cycle of a weight error, whatever the new mode of its module.
                 for due in sorted(self.ring):
                     entry = self.ring[due]
                     if entry["crossing"] < x and due >= x + latency_new:
-                        records = sum(record is not None for record in entry["records"][:self.n_modules])
-                        if records:
-                            # The records stay in the ring until their due crossing is allocated and
-                            # are counted then, so a flush before that discards them without a count.
-                            self.bank_event(self.now + CYCLES * (due - 1 - x), FINISH, ("discard", records))
-                            self.loose_count("FIXED_DISCARD", latency_old + 1)
+                        modules = [m for m in range(self.n_modules) if entry["records"][m] is not None]
+                        if modules:
+                            self.discards[due - latency_new] = modules
                         del self.ring[due]
             self.out_switch = (self.swap_ticks + latency_new - 1, self.active.copy())
         if self.swap_bits & 2:
@@ -749,6 +748,10 @@ class Model:
                 return
             cycle, _, _, action = heapq.heappop(events)
             kind = action[0]
+
+            # A count in the cycle of a CTRL.CLEAR write is lost with the clear.
+            if cycle == self.clear_cycle and kind in ("count", "pass", "discard"):
+                continue
             if kind == "read":
                 self.encoder_read(action[1], action[2])
             elif kind == "finish":
@@ -762,8 +765,7 @@ class Model:
             elif kind == "pass":
                 self.count("SCRUB_PASS")
             elif kind == "discard":
-                for _ in range(action[1]):
-                    self.count("FIXED_DISCARD")
+                self.count("FIXED_DISCARD")
 
     def weights_for(self, bank):
         key = (bank, self.bank_version[bank])
@@ -1031,6 +1033,9 @@ class Model:
 
     # REGISTERS
     def stalls(self, addr, t):
+        if not self.shadow_location(addr):
+            return False
+
         # The stall of a pending swap lasts through its boundary X, where the shadow copy is checked.
         held = self.swap_pending or (bool(self.swap_cycles) and self.swap_cycles[-1] == t)
         page = addr & 0xC00
@@ -1189,6 +1194,7 @@ class Model:
         return value, 0
 
     def clear_counters(self):
+        self.clear_cycle = self.now
         for name in self.counters:
             self.counters[name] = 0
         for table in self.module_counters:
@@ -1207,9 +1213,6 @@ class Model:
                 return
             self.apb_current = op
             op["setup"] = t
-            previous = self.apb_ops[self.apb_next - 1] if self.apb_next else None
-            if previous and previous["open"] and t > op["time"]:
-                op["open"] = "its setup phase waits for operation %d" % previous["index"]
 
             # A setup phase with i_rst_n low is not decoded, so the access
             # returns zero data, no error and has no effect when it completes.
@@ -1226,19 +1229,11 @@ class Model:
             return
         op = self.apb_current
         if not ready:
-            if reset and op["decoded"]:
-                raise ValueError("APB operation %d at cycle %d stalls across a reset edge, which the specification "
-                                 "leaves open" % (op["index"], op["setup"]))
             return
         if op["write"] and op["decoded"]:
-            addr = op["addr"] & 0xFFC
-            if self.stalls(addr, t):
+            if self.stalls(op["addr"] & 0xFFC, t):
                 op["stalled"] = True
-                if not self.shadow_location(addr):
-                    op["open"] = "a PSLVERR write to a shadow address that meets a stall"
                 return
-            if addr & 0xC00 == 0x400 and self.swap_ticks < self.refused_hold_until:
-                op["open"] = "a bank write within two boundaries of a refused bank swap"
             self.check_loose(t, op)
             op["rdata"], op["err"] = self.access(t, op["addr"], True, op["data"])
         op["done"] = t
@@ -1292,7 +1287,7 @@ class Model:
                 self.apb_ops.append({"time": CYCLES * command[1] + command[2], "write": write,
                                      "addr": command[3], "data": command[4] if write else 0,
                                      "mask": 0 if write else (command[4] if len(command) > 4 else 0xFFFFFFFF),
-                                     "index": len(self.apb_ops), "stalled": False, "open": None})
+                                     "index": len(self.apb_ops), "stalled": False, "dropped": False})
             elif kind == "B":
                 bcr_pins.append(CYCLES * command[1] + command[2])
             elif kind in ("U", "V"):
@@ -1423,6 +1418,13 @@ class Model:
             self.in_reset = True
             self.irq_level = 0
 
+            # An access still stalled at this edge is dropped and then
+            # completes like one set up in reset.
+            op = self.apb_current
+            if op is not None and op["decoded"] and op["setup"] < t:
+                op["decoded"], op["dropped"] = False, True
+                op["rdata"], op["err"] = 0, 0
+
     def observe(self, t, event):
         if event == "boundary" and self.crossing >= 1:
             self.boundaries.append((t, "L", self.lanes.get(self.crossing)))
@@ -1516,10 +1518,7 @@ class Model:
             else:
                 mask = op["mask"]
                 lines.append("A %d %08x %08x %d" % (op["index"], op["rdata"] & mask, mask, op["err"]))
-            if op["open"]:
-                lines.append("# operation %d has no E line, %s" % (op["index"], op["open"]))
-            else:
-                lines.append("E %d %d %d" % (op["index"], op["done"] // CYCLES, op["done"] % CYCLES))
+            lines.append("E %d %d %d" % (op["index"], op["done"] // CYCLES, op["done"] % CYCLES))
         for indices, total in self.sums:
             lines.append("C %d %s" % (total, " ".join(str(i) for i in indices)))
         return lines
