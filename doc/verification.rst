@@ -99,19 +99,13 @@ The model uses mask 0 or a partial mask for values that the specification leaves
 Every crossing has exactly one ``L``, ``Z`` or ``D`` line, except a crossing whose only boundary is a relock, which has its ``R`` line alone.
 A boundary of either kind ends the mode of the one before, so a crossing shortened by a relock is held only up to the relock.
 
-The model writes an ``E`` line for every APB operation whose completion cycle the specification fixes.
+The model writes an ``E`` line for every APB operation.
 Reads and writes that do not stall complete in their first access cycle, or in the second cycle with ``i_rst_n`` high when the first access cycle is the first.
 A write that stalls completes in the first cycle in which no stall rule holds it.
 That is the cycle after X for a shadow write that met a pending swap, because the stall lasts through X, and the boundary of X + 2 for a shadow-bank write after a bank swap.
 With the timer stopped and a the access cycle of ``SWAP_CMD``, these are cycles a + 4 and a + 5.
-The specification leaves the cycle of three kinds of operation open, and the model writes a comment in place of their ``E`` line:
-
-- a write that returns PSLVERR at an address in the shadow ranges (a bank-window word >= 163 or a module page m >= ``N_MODULES``) while a swap is pending or bank writes are held, because the specification does not say whether such a write stalls;
-- a shadow-bank write whose access phase falls in X or X + 1 of a refused bank swap, because the specification does not say whether a refused swap holds bank writes;
-- an operation whose setup phase waits for one of these.
-
-The model stalls the first kind and lets the second complete, and the operations after them are timed from that choice.
-No generated case contains either kind.
+A write that returns PSLVERR never stalls, also at a shadow address, and a refused swap holds bank writes only while it is pending and in X.
+An access that is still stalled at the first reset edge is dropped and completes in the second cycle with ``i_rst_n`` high, with zero read data.
 
 The testbench fails a case at the first mismatch it reports after 20 mismatches, at a missing lane strobe, at an APB access that does not finish within 64 cycles, or when its cycle watchdog expires.
 
@@ -188,11 +182,9 @@ Some cases also check a property of their own expectation before it is written (
 The model refuses stimulus that the testbench cannot play or whose outcome the specification leaves open:
 
 - two words on one link in the same cycle;
-- a read of ``TRUNC`` or ``FIXED_DISCARD``, a ``CTRL.CLEAR`` write, or an ``IRQ_STATUS`` access that covers a truncation bit, while a count of that counter may still land;
-- an APB access that is still stalled when a reset edge comes.
+- a read of ``TRUNC``, a ``CTRL.CLEAR`` write, or an ``IRQ_STATUS`` access that covers a truncation bit, while a count of that counter may still land.
 
 A drop at the allocation of crossing c may be counted in any cycle of crossing c - 1, and a drop at write in any cycle of the crossing that writes the record.
-The discards of an L decrease at X may be counted up to crossing X + L_old.
 The model adds two cycles to each of these windows for the counter register, and cases read these counters only after their traffic has drained.
 
 Timing cases
@@ -227,6 +219,16 @@ These cases check the timing rules directly:
      - two threshold modules over demand and one encoder module, with the strobe in phase 3 for three strobes and later in phase 5 for fifteen, so four flushes meet queued records
    * - ``stall_bank_hold``
      - bank swaps with the timer running, each followed by a bank write whose first access cycle is the cycle after the ``SWAP_CMD`` access cycle, the last pending cycle, X, the last cycle of the hold, the boundary of X + 2 or the cycle after it, with reads and settings writes inside the hold and a bank write after a settings-only swap. Then bank swaps while the timer is stopped, and with the first strobe one to six cycles after the access cycle.
+   * - ``reset_stalled_access``
+     - shadow writes stalled by a pending swap and shadow-bank writes stalled by the bank hold, each held through a reset into the cycles after it, and reads held through a reset after a read of a register that is not zero
+   * - ``stall_pslverr_shadow``, ``stall_pslverr_shadow_m2``
+     - writes that return PSLVERR at shadow addresses in every cycle from the ``SWAP_CMD`` access cycle to X + 2, with and without a bank swap (bank-window words above 162, and module pages past ``N_MODULES`` at N_MODULES 2)
+   * - ``stall_refused_bank``
+     - shadow-bank writes in each cycle around X to X + 2 of a bank swap that the check refuses
+   * - ``output_switch_reads``
+     - reads of output-active L, ``QUOTA`` and output ``MODE`` in every phase of crossings X + L_new - 2 to X + L_new, for an L decrease and an increase, with and without a relock in that window
+   * - ``discard_relock_16_to_6``, ``discard_relock_8_to_6``, ``discard_relock_topn_16_to_6``, ``discard_relock_topn_8_to_6``, ``discard_relock_to_threshold``
+     - L decreases with encoder and top-N records, and with a module that changes to threshold mode in the same swap, with relocks at several crossings from X to X + L_old and ``FIXED_DISCARD`` read on both sides of each count cycle
    * - ``stall_settings_pending``
      - settings swaps with the ``SWAP_CMD`` setup phase in each phase of a crossing, each followed by a write to ``G_LATENCY``, ``G_BCR``, ``G_LINK``, ``MODE``, ``QUOTA`` or ``CAL`` whose first access cycle is the cycle after the access cycle, the last pending cycle, X or X + 1, a bank write after a settings-only swap, and a read, an ``IRQ_ENABLE`` write and a refused ``SWAP_CMD`` while the swap is pending. Then the same while the timer is stopped, and with the first strobe one to five cycles after the access cycle.
 
@@ -259,13 +261,14 @@ Open cases of the specification
 -------------------------------
 
 The cases that the specification first left open are settled in its Details section, and the model follows them.
-Where the specification leaves a cycle within a crossing free (when a drop or a fixed discard reaches its counter), the model refuses any read of that counter inside the window, so no case depends on it.
+Where the specification leaves a cycle within a crossing free (when a drop reaches its counter), the model refuses any read of that counter inside the window, so no case depends on it.
 
 A relock flush counts every record that has not fully reached the lanes.
 The words allocated for the crossing that the relock removes never appear, so the records they belong to are counted as well, the ones that this allocation would have finished included.
 Record c of module m joins the queue at the end of cycle P + 3m + 11, with P the boundary of c, and a relock boundary F counts it only when that edge comes before F.
 When the record was dropped at write and F comes first, the model takes the drop back with its count, flag and interrupt bit.
-The fixed records that an L decrease at X discards are counted by the model when their due crossing is allocated, so a flush before that loses them without a count.
+The model counts each fixed record that an L decrease discards in cycle P + 3m + 16 of input crossing d - L_new, where d is its due crossing, and a relock flush drops the counts whose cycle is F or later.
+A count that lands in the cycle of a ``CTRL.CLEAR`` write is lost with the clear.
 
 Test plan cover points
 ----------------------
