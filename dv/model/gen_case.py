@@ -2159,6 +2159,297 @@ def sweep_case(s):
     s.command("Q", end)
 
 
+# REALIGN, WEIGHT ERROR, BX WRAP, LINK COUNT AND DEFICIT CLIP CASES
+def sync_in_word(codes, index):
+    """Cell codes whose frame word index carries the sync pattern in bits 63:48."""
+    codes = [int(code) for code in codes]
+    top = 383 - 64 * index
+    for b in range(top - 15, top + 1):
+        cell = (335 - b) // 7
+        bit = b - (329 - 7 * cell)
+        if vm.SYNC >> (b - top + 15) & 1:
+            codes[cell] |= 1 << bit
+        else:
+            codes[cell] &= ~(1 << bit)
+    return codes
+
+
+def stray_syncs(s, wanted):
+    """Link words other than word 0 that carry the sync pattern, except the (crossing, module, word) given."""
+    found = []
+    for command in s.commands:
+        if command[0] != "F":
+            continue
+        for i, word in enumerate(command[5][1:], 1):
+            if word >> 48 == vm.SYNC and (command[1], command[3], i) not in wanted:
+                found.append((command[1], command[3], i))
+    return found
+
+
+REALIGN_PHASES = (0, 1, 2)  # frame start phase of each module
+
+
+def case_realign_word_cycle(s):
+    latency = 8
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    source = batch_source(s, 64)
+
+    # Each hit is (crossing, modules, word met, crafted). A crafted word
+    # carries the sync pattern, so a design that still takes the word in the
+    # access cycle starts a candidate there and locks one crossing late.
+    first, second, third = x + 10, x + 70, x + 110
+    hits = [(first, (0,), 0, False), (first + 12, (1,), 3, True), (first + 24, (2,), 5, True),
+            (second, (1,), 0, False), (second + 8, (2,), 3, True), (second + 16, (0,), 5, True),
+            (third, (0, 1, 2), None, False)]
+    crafted = {}
+    link_zero = None
+    for k, modules, word, special in hits:
+        if k >= second and link_zero is None:
+            link_zero = configure(s, first + 36, bank=False, extra=[(G_LINK, 0)])
+            if link_zero >= second - 2:
+                raise ValueError("G_LINK swap lands at crossing %d, after the second round starts" % link_zero)
+        if word is None:
+            # one write at phase 5 meets word 5 of module 0, word 4 of module 1 and word 3 of module 2
+            access = 5
+        else:
+            access = REALIGN_PHASES[modules[0]] + word
+        s.cursor = CYCLES * k + access - 1
+        s.write(CTRL, sum(1 << m for m in modules))
+        if special:
+            crafted[(k, modules[0])] = word
+
+    end = third + 30
+    for k in range(x - 5, end - 6):
+        for m in range(s.n_modules):
+            codes = source(k, m)
+            if (k, m) in crafted:
+                codes = sync_in_word(codes, crafted[(k, m)])
+            s.frame(k, REALIGN_PHASES[m], m, codes)
+    stray = stray_syncs(s, {(k, m, word) for (k, m), word in crafted.items()})
+    if stray:
+        raise ValueError("frame words with a stray sync pattern: %s" % stray)
+
+    s.at(end - 3, 2)
+    s.read(STATUS, 0x1707)
+    counter_reads(s, names=("LOCK_LOSS", "CRC_ERR", "BX_MISMATCH"), globals_=())
+    s.command("Q", end)
+
+    # The hit frame is lost, and the next frames lock the module again: three
+    # with the reset G_LINK and one with G_LINK 0. A frame completing in
+    # crossing j is read by input crossing j + 1, which leaves in j + 1 + L.
+    def wanted_first(k):
+        return k + (3 if k < link_zero else 1) + 1 + latency
+
+    def check(model, expect):
+        seen = []
+        for k, modules, _, _ in hits:
+            for m in modules:
+                start = k + 1 + latency
+                clear = next(c for c in range(start, start + 12) if not header_of(expect, c) >> (14 - 6 * m) & 1)
+                if clear != wanted_first(k):
+                    raise ValueError("module %d realigned in crossing %d is unmasked from crossing %d, not %d" % (
+                        m, k, clear, wanted_first(k)))
+                seen.append(clear - start)
+        return "crossings masked after each realign: %s" % seen
+    s.require(check)
+
+
+WERR_WORDS = ((17, (4, 21)), (78, (9, 36)))  # bank 1 word and the two bits flipped
+
+
+def case_werr_info_slices(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    s.at(x + 2, 1)
+    s.read(SWAP_STATUS, 0x4)
+    s.write(IRQ_ENABLE, vm.IRQ_WERR)
+    s.read(WERR_INFO)
+
+    # Both flips and the flips back must fall between two scrubber visits of
+    # the word, so the scrubber never sees the double-bit error.
+    k = x + 6
+    infos = []
+    for word, bits in WERR_WORDS:
+        while True:
+            flip = CYCLES * k + 3
+            back = CYCLES * (k + 4) + 1
+            if scrub_visit(1, word, flip - 24) > back + 24:
+                break
+            k += 1
+        for bit in bits:
+            s.command("V", k, 3, 1, word, bit)
+        s.irq(k + 3)
+        s.at(k + 3, 2)
+        infos.append((word, s.read(WERR_INFO)))
+        s.read(IRQ_STATUS, vm.IRQ_WERR)
+        for bit in bits:
+            s.command("V", k + 4, 1, 1, word, bit)
+
+        # the last record that read the broken word finishes in crossing k + 4
+        s.at(k + 6, 2)
+        s.write(IRQ_STATUS, vm.IRQ_WERR)
+        s.read(WERR_INFO)
+        s.read(IRQ_STATUS, vm.IRQ_WERR)
+        s.irq(k + 8)
+        k += 20
+
+    end = k + 12
+    s.stream(x - 5, end - 4, range(s.n_modules), batch_source(s, 64))
+    s.at(end - 2, 2)
+    uncorrected = s.read(COUNTER["WERR_UNCORR"])
+    s.read(COUNTER["WERR_CORR"])
+    s.read(COUNTER["SCRUB_FIX"])
+    s.read(WERR_INFO)
+    s.command("Q", end)
+
+    def check(model, expect):
+        values = [apb_result(expect, index) for _, index in infos]
+        wanted = [1 | 1 << 1 | word << 8 for word, _ in infos]
+        if values != wanted:
+            raise ValueError("WERR_INFO reads %s, not %s" % (
+                ["%04x" % v for v in values], ["%04x" % v for v in wanted]))
+        return "WERR_INFO names bank 1 words %s, %d uncorrectable records" % (
+            [word for word, _ in infos], apb_result(expect, uncorrected))
+    s.require(check)
+
+
+BX_WRAP_END = 3592
+
+
+def case_bx_wrap(s):
+    latency = 8
+    modes = {0: mode_word(1), 1: mode_word(2, count=2), 2: mode_word(3, threshold=THRESHOLD)}
+    x = configure(s, 0, modes=modes, quotas={2: quota_word(2, 3, 1)}, weights=showers.load_weights())
+    if x >= 3500:
+        raise ValueError("setup ends in crossing %d" % x)
+
+    # Frames only around the wrap of BX from 3563 to 0 in crossing 3564.
+    # Before them the modules are masked, and the headers still carry BX.
+    patterns = [row_pattern((1, 0, 0)), 0, row_pattern((2, 0, 0)), row_pattern((0, 1, 0))]
+    source = batch_source(s, 32)
+    pattern = threshold_source(s, patterns)
+    s.stream(3530, BX_WRAP_END - 12, range(3), lambda k, m: pattern(k, m) if m == 2 else source(k, m))
+    s.at(BX_WRAP_END - 3, 2)
+    s.read(STATUS, 0x1707)
+    counter_reads(s, names=("CRC_ERR", "TRUNC"), globals_=("WATCHDOG",))
+    require_bx_match(s)
+    s.command("Q", BX_WRAP_END)
+
+    # Crossing c carries the BX of input crossing c - L.
+    wanted = {c: (c - latency) % (vm.BX_MAX + 1) for c in range(3560, BX_WRAP_END + 1)}
+
+    def check(model, expect):
+        seen = {c: header_of(expect, c) >> 18 & 0xFFF for c in wanted}
+        if seen != wanted:
+            wrong = [(c, seen[c], wanted[c]) for c in wanted if seen[c] != wanted[c]]
+            raise ValueError("header BX differs: %s" % wrong[:4])
+        around = [r for r in expected_records(expect) if r[2] >= 3560 or r[2] < 10]
+        return "header BX %d in crossing 3571 and %d in crossing 3572, %d threshold records around the wrap" % (
+            seen[3571], seen[3572], len(around))
+    s.require(check)
+
+
+def case_zero_counts(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights(), extra=[(G_LINK, 0)])
+    source = batch_source(s, 64)
+    s.at(x + 2, 1)
+    s.read(0x068)
+    s.write(IRQ_ENABLE, 0x777000)
+    status = []
+    irq = []
+
+    def probe(k, p):
+        s.at(k, p)
+        status.append(s.read(STATUS, 0x1707))
+        irq.append(s.read(IRQ_STATUS, 0x777000))
+        s.write(IRQ_STATUS, 0x777000)
+
+    # REALIGN AND ONE GOOD FRAME
+    # The write has its access cycle in phase 8, away from the link words.
+    k = x + 10
+    s.at(k, 7)
+    s.write(CTRL, 1 << 0)
+    probe(k + 1, 0)
+    probe(k + 1, 7)
+
+    # ONE BAD FRAME
+    bad = k + 10
+    probe(bad, 7)
+    probe(bad + 1, 7)
+
+    # ONE BX MISMATCH
+    # Module 2 sends a frame with BX + 5 and then skips a frame, so the
+    # status stays set for a crossing without a valid slot and clears with
+    # input crossing wrong + 3. The reads keep a crossing clear of each
+    # change because the cycle of the BX check within a crossing is not fixed.
+    wrong = k + 20
+    probe(wrong + 2, 3)
+    probe(wrong + 4, 3)
+
+    end = k + 40
+    for j in range(x - 5, end - 6):
+        for m in range(s.n_modules):
+            if (j, m) == (wrong + 1, 2):
+                continue
+            flip = 0x3C if (j, m) == (bad, 1) else 0
+            bx = s.bx(j + 1) + 5 if (j, m) == (wrong, 2) else None
+            s.frame(j, 1, m, source(j, m), bx=bx, crc_flip=flip)
+    s.at(end - 3, 2)
+    s.read(STATUS, 0x1707)
+    counters = {name: [s.read(page(m, MODULE_COUNTER[name])) for m in range(s.n_modules)]
+                for name in ("LOCK_LOSS", "CRC_ERR", "BX_MISMATCH")}
+    s.command("Q", end)
+
+    # locked bits, misaligned bits and interrupt bits after each step
+    wanted_status = [0x1006, 0x1007, 0x1005, 0x1007, 0x1407, 0x1007]
+    wanted_irq = [1 << 12, 0, 1 << 13 | 1 << 17, 0, 1 << 22, 0]
+    wanted_counters = {"LOCK_LOSS": [1, 1, 0], "CRC_ERR": [0, 1, 0], "BX_MISMATCH": [0, 0, 1]}
+
+    def check(model, expect):
+        seen_status = [apb_result(expect, index) for index in status]
+        seen_irq = [apb_result(expect, index) for index in irq]
+        seen_counters = {name: [apb_result(expect, index) for index in reads] for name, reads in counters.items()}
+        if (seen_status, seen_irq, seen_counters) != (wanted_status, wanted_irq, wanted_counters):
+            raise ValueError("STATUS %s, IRQ_STATUS %s, counters %s" % (
+                ["%04x" % v for v in seen_status], ["%06x" % v for v in seen_irq], seen_counters))
+        return "each link count of 0 acts as 1: STATUS %s" % ["%04x" % v for v in seen_status]
+    s.require(check)
+
+
+DRR_CLIP_QUOTAS = ((2, 3, 3), (2, 3, 1))
+DRR_CLIP_SWAP = (2, 6, 1)
+
+
+def case_drr_cap_clip(s):
+    modes = {0: mode_word(3, threshold=THRESHOLD), 1: mode_word(3, threshold=THRESHOLD), 2: mode_word(0)}
+    quotas = {m: quota_word(*q) for m, q in enumerate(DRR_CLIP_QUOTAS)}
+    x = configure(s, 0, modes=modes, quotas=quotas, latency=8)
+
+    # Module 0 ends every turn at its cap with deficit left over, so only the
+    # clip keeps its deficit at q. The wider cap after the swap shows the
+    # deficit it carried over.
+    x2 = configure(s, x + 40, bank=False, quotas={0: quota_word(*DRR_CLIP_SWAP)})
+    patterns = [row_pattern((6, 0, 0)), 0, row_pattern((2, 0, 0)), row_pattern((4, 4, 0))]
+    s.stream(x - 5, x2 + 40, range(2), threshold_source(s, patterns))
+    end = x2 + 70
+    quiet_reads(s, end - 2, modules=(0, 1))
+    s.command("Q", end)
+
+    def check(model, expect):
+        headers = pool_headers(expect, s.n_modules)
+        switch = x2 + 8
+        before = {tuple(headers[c][0][:2]) for c in range(x + 20, switch)}
+        after = [tuple(headers[c][0][:2]) for c in range(switch, switch + 8)]
+        if before != {(3, 3)}:
+            raise ValueError("pool words per module before the swap: %s" % sorted(before))
+
+        # The clip leaves module 0 a deficit of 3. With the quantum of 1 added
+        # it takes 2 words beyond its guarantee in each of two crossings.
+        if after[:3] != [(4, 2), (4, 2), (3, 3)]:
+            raise ValueError("pool words per module after the swap: %s" % after)
+        return "pool words per module (0, 1) in the first crossings on the new quota: %s" % after
+    s.require(check)
+
+
 CASES = {
     "enc_showers": (3, 7, 11, case_enc_showers),
     "enc_latency_6": (3, 7, 12, latency_case(6)),
@@ -2217,6 +2508,11 @@ CASES = {
     "discard_relock_topn_16_to_6": (3, 7, 77, discard_case(16, 6, "topn")),
     "discard_relock_topn_8_to_6": (3, 7, 78, discard_case(8, 6, "topn")),
     "discard_relock_to_threshold": (3, 7, 79, discard_case(16, 6, "threshold")),
+    "realign_word_cycle": (3, 7, 80, case_realign_word_cycle),
+    "werr_info_slices": (3, 7, 81, case_werr_info_slices),
+    "bx_wrap": (3, 7, 82, case_bx_wrap),
+    "zero_counts": (3, 7, 83, case_zero_counts),
+    "drr_cap_clip": (3, 7, 84, case_drr_cap_clip),
 }
 for _modules in range(1, 4):
     for _lanes in range(4, 9):

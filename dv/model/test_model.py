@@ -227,6 +227,20 @@ def test_werr_corr_counts_at_its_cycle():
     assert seen == [0, 1]
 
 
+def test_realign_drops_the_link_word_of_its_access_cycle():
+    # Frames on module 0 fill phases 1 to 6. The realign write set up in phase 0 of crossing 10 meets the
+    # sync word of frame 10, so frames 11 to 13 relock and the module is still searching after frame 12.
+    frames = [("F", k, 1, 0, 0, vm.build_frame(k + 1, [k % 128] * 48)) for k in range(16)]
+    reads = [("R", 12, 7, 0x014), ("R", 13, 7, 0x014)]
+    commands = frames + [("W", 10, 0, 0x008, 1)] + reads + [("Q", 16)]
+    assert [value & 1 for value in status_reads(vm.Model(3, 7), commands)[1:]] == [0, 1]
+
+    # A realign in phase 6 meets the sixth word, so frame 10 is not stored and input crossing 11 is masked.
+    model = vm.Model(3, 7)
+    model.run(frames + [("W", 10, 5, 0x008, 1), ("Q", 12)])
+    assert model.modules[0].slots[10 % 8] is None and not model.modules[0].locked
+
+
 # SWAPS WHILE THE TIMER IS STOPPED
 SWAP_CMD, SWAP_STATUS, G_LATENCY, A_OUT_LATENCY, SWAP_REFUSED = 0x00C, 0x010, 0x040, 0x06C, 0x09C
 

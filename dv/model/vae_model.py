@@ -509,6 +509,7 @@ class Model:
         self.apb_bank_write = {}
         self.loose = []
         self.clear_cycle = None
+        self.realign_cycle = {}
 
     # COUNTERS AND IRQ
     def count(self, name, module=None):
@@ -1108,6 +1109,7 @@ class Model:
                 for m in range(self.n_modules):
                     if data >> m & 1:
                         self.drop_lock(m)
+                        self.realign_cycle[m] = t
                 if data >> 8 & 1:
                     self.clear_counters()
             return 0, 0
@@ -1398,7 +1400,9 @@ class Model:
         for item in self.events.get(t, ()):
             kind = item[0]
             if kind == "word":
-                self.link_word(item[1], item[2])
+                # A realign drops the link word of its own access cycle.
+                if self.realign_cycle.get(item[1]) != t:
+                    self.link_word(item[1], item[2])
             elif kind == "B":
                 if self.running:
                     self.bcr_zero.add(self.crossing + 1 + self.active.bcr)
