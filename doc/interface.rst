@@ -179,6 +179,8 @@ A realign command (``CTRL.REALIGN``) drops lock at once, counts a lock loss and 
 A lock or unlock count of 0 acts as 1.
 
 A frame belongs to the crossing in which its sixth word arrives.
+For a frame whose sixth word arrives in cycle w, the locked bit in ``STATUS`` changes from cycle w + 1, and a CRC error or a lock loss counts in cycle w + 1, on its counter and its interrupt bit, so that a read whose setup phase is in cycle w + 2 or later sees it.
+A realign command acts in the same way, with w the access cycle of its ``CTRL`` write.
 A good frame is stored only when the aligner is locked after it, so the frame that completes lock is stored.
 Frames arriving while the timer is stopped are not stored.
 
@@ -194,6 +196,10 @@ With delay 0, the frame completing in crossing c - 1 is used by input crossing c
 At the read, the frame BX is compared with the BX of crossing c.
 A mismatch masks the module for that crossing and counts one BX mismatch.
 ``MISMATCH_COUNT`` consecutive mismatching crossings set the module's misaligned status, which clears at the next crossing whose slot is valid and whose BX matches.
+
+Module m is read and checked in cycle P + 3m, with P the boundary of input crossing c.
+Its masked and misaligned bits in ``STATUS`` show the result to a read whose setup phase is in cycle P + 3m + 1 or later.
+A BX mismatch and a rising misaligned status count in cycle P + 3m + 1, on ``BX_MISMATCH`` and on the misaligned interrupt bit, and a read whose setup phase is in cycle P + 3m + 2 or later sees them.
 
 Module m is masked in input crossing c when its slot is not valid, its BX mismatches, or its mode is disabled.
 A masked module's cells are all zero, its fixed record is zero and flagged masked, and it produces no threshold record.
