@@ -95,7 +95,7 @@ Expectation commands (``expect.txt``):
      - the values returned by APB operations i0, i1, ... add up to n (used for the SEU counters, whose group the testbench chooses at random)
 
 An ``A`` line with mask 0 checks only ``o_pslverr``.
-The model uses mask 0 or a partial mask for values that the specification leaves to the pipeline timing, such as the masked bits of ``STATUS`` read within a few cycles of a boundary.
+The generator uses mask 0 or a partial mask for values that a case does not pin, such as the SEU counters of a case with random upsets.
 Every crossing has exactly one ``L``, ``Z`` or ``D`` line, except a crossing whose only boundary is a relock, which has its ``R`` line alone.
 A boundary of either kind ends the mode of the one before, so a crossing shortened by a relock is held only up to the relock.
 
@@ -219,6 +219,8 @@ These cases check the timing rules directly:
      - two threshold modules over demand and one encoder module, with the strobe in phase 3 for three strobes and later in phase 5 for fifteen, so four flushes meet queued records
    * - ``stall_bank_hold``
      - bank swaps with the timer running, each followed by a bank write whose first access cycle is the cycle after the ``SWAP_CMD`` access cycle, the last pending cycle, X, the last cycle of the hold, the boundary of X + 2 or the cycle after it, with reads and settings writes inside the hold and a bank write after a settings-only swap. Then bank swaps while the timer is stopped, and with the first strobe one to six cycles after the access cycle.
+   * - ``status_bit_cycles``
+     - reads of ``STATUS``, ``IRQ_STATUS`` and the ``BX_MISMATCH``, ``CRC_ERR`` and ``LOCK_LOSS`` counters in the cycle before and the first cycle of 375 changes on every module, with ``DELAY`` 0 and 2: BX mismatches with ``MISMATCH_COUNT`` 1 and 0, a good frame after them, a crossing without a frame, a CRC error, a lock loss, a realign, and a ``CTRL.CLEAR`` and a write-1-to-clear in the count cycle
    * - ``reset_stalled_access``
      - shadow writes stalled by a pending swap and shadow-bank writes stalled by the bank hold, each held through a reset into the cycles after it, and reads held through a reset after a read of a register that is not zero
    * - ``stall_pslverr_shadow``, ``stall_pslverr_shadow_m2``

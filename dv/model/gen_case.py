@@ -2450,6 +2450,246 @@ def case_drr_cap_clip(s):
     s.require(check)
 
 
+# STATUS BIT AND COUNTER CYCLES
+PROBE_KINDS = ("STATUS", "IRQ", "BX_MISMATCH", "CRC_ERR", "LOCK_LOSS")
+FRAME_START = (0, 3, -3)  # cycle of word 0 from the boundary of the frame's own crossing
+REALIGN_ACCESS = (7, 1, 4)  # phase of each module's idle link cycles
+BAD_FLIP = 0x3C
+BX_ROUND = ("good", "none", "wrong", "none", "good", "wrong", "good")
+BX_ROUND_CHANGES = (None, {"STATUS"}, {"STATUS", "IRQ", "BX_MISMATCH"}, set(), {"STATUS"},
+                    {"STATUS", "BX_MISMATCH"}, {"STATUS"})
+CRC_ROUND = ("good", "bad", "good", "bad", "good")
+CRC_ROUND_CHANGES = (None, {"IRQ", "CRC_ERR"}, None, {"CRC_ERR"}, None)
+LOSS_ROUND = ("good", "bad", "bad", "bad", "good", "good", "good", "good")
+LOSS_ROUND_CHANGES = (None, {"IRQ", "CRC_ERR"}, {"CRC_ERR"}, {"STATUS", "IRQ", "CRC_ERR", "LOCK_LOSS"},
+                      None, None, {"STATUS"}, None)
+
+
+class CyclePlan:
+    """APB operations pinned to exact cycles, link frames by crossing and the changes that the reads straddle."""
+
+    def __init__(self, s):
+        self.s = s
+        self.ops = []  # (setup cycle, write, addr, data, tag)
+        self.frames = {}  # (crossing the frame belongs to, module) to good, none, wrong or bad
+        self.delays = [(-10, [0, 0, 0])]
+        self.changes = []  # (name, module, affected kinds, {(kind, side): tag})
+        self.edges = []  # (name, module, {register: (tag, wanted value, mask)})
+
+    def read(self, cycle, addr, tag=None):
+        self.ops.append((cycle, False, addr, 0, tag))
+
+    def write(self, cycle, addr, data):
+        self.ops.append((cycle, True, addr, data, None))
+
+    def delay(self, m, c):
+        return [delays for x, delays in self.delays if x <= c][-1][m]
+
+    def link_end(self, b, m):
+        return CYCLES * b + FRAME_START[m] + 5
+
+    def quiet(self, r):
+        self.write(CYCLES * r + 1, IRQ_STATUS, FULL)
+        self.write(CYCLES * r + 3, CTRL, 1 << 8)
+
+    def probe(self, name, m, first_seen, affected, kind, side, status_before=None):
+        """Read one register in the cycle before a change shows (side 0) or in the first cycle it shows (side 1)."""
+        seen = first_seen if kind == "STATUS" else first_seen + 1
+        cycle = seen - 1 + side
+        if kind == "STATUS" and side == 0 and status_before is not None:
+            cycle = status_before
+        if kind == "STATUS":
+            addr = STATUS
+        elif kind == "IRQ":
+            addr = IRQ_STATUS
+        else:
+            addr = page(m, MODULE_COUNTER[kind])
+        tag = (name, m, kind, side)
+        self.read(cycle, addr, tag)
+        if side == 0:
+            self.changes.append((name, m, affected))
+
+    # ROUNDS
+    def bx_round(self, r, label, kind, side):
+        for i, pattern in enumerate(BX_ROUND):
+            c = r + i
+            for m in range(self.s.n_modules):
+                self.frames[(c - 1 - self.delay(m, c), m)] = pattern
+                if BX_ROUND_CHANGES[i] is not None:
+                    self.probe((label, i), m, CYCLES * c + 3 * m + 1, BX_ROUND_CHANGES[i], kind, side)
+        self.quiet(r)
+        return r + len(BX_ROUND)
+
+    def link_round(self, r, label, patterns, changes, kind, side):
+        for i, pattern in enumerate(patterns):
+            b = r + i
+            for m in range(self.s.n_modules):
+                self.frames[(b, m)] = pattern
+                if changes[i] is not None:
+                    self.probe((label, i), m, self.link_end(b, m) + 1, changes[i], kind, side)
+        self.quiet(r)
+        return r + len(patterns)
+
+    def realign_round(self, r, kind, side):
+        for m in range(self.s.n_modules):
+            access = CYCLES * (r + 1 + 2 * m) + REALIGN_ACCESS[m]
+            self.write(access - 1, CTRL, 1 << m)
+
+            # A read cannot be set up in the access cycle of the CTRL write
+            # itself, so the status before the change is read before it.
+            self.probe(("realign", 0), m, access + 1, {"STATUS", "IRQ", "LOCK_LOSS"}, kind, side,
+                       status_before=access - 3)
+        self.quiet(r)
+        return r + 9
+
+    # EVENT AND REGISTER WRITE IN ONE CYCLE
+    def edge_round(self, r, event, m, clear):
+        if event == "BX_MISMATCH":
+            c = r + 1
+            self.frames[(c - 1 - self.delay(m, c), m)] = "wrong"
+            count_cycle, bits, length = CYCLES * c + 3 * m + 1, 1 << (20 + m), 3
+        else:
+            bad = 1 if event == "CRC_ERR" else 3
+            for b in range(r + 1, r + 1 + bad):
+                self.frames[(b, m)] = "bad"
+            count_cycle = self.link_end(r + bad, m) + 1
+            bits = 1 << (16 + m) if event == "CRC_ERR" else 1 << (12 + m) | 1 << (16 + m)
+            length = 3 if event == "CRC_ERR" else 8
+        if clear:
+            self.write(count_cycle - 1, CTRL, 1 << 8)
+        else:
+            self.write(count_cycle - 1, IRQ_STATUS, bits)
+
+        # A count lost with the clear leaves every link counter of the module at zero.
+        counts = {"BX_MISMATCH": (1, 0, 0), "CRC_ERR": (0, 1, 0), "LOCK_LOSS": (0, 3, 1)}[event]
+        wanted = {"IRQ": (bits, bits)}
+        for name, count in zip(("BX_MISMATCH", "CRC_ERR", "LOCK_LOSS"), counts):
+            wanted[name] = (0 if clear else count, FULL)
+        reads = {}
+        cycle = CYCLES * (r + length - 1) + 2
+        for name, (value, mask) in wanted.items():
+            addr = IRQ_STATUS if name == "IRQ" else page(m, MODULE_COUNTER[name])
+            tag = ("edge", event, m, clear, name)
+            self.read(cycle, addr, tag)
+            reads[name] = (tag, value, mask)
+            cycle += 2
+        self.edges.append(("%s %s on module %d" % ("CTRL.CLEAR" if clear else "W1C", event, m), reads))
+        self.quiet(r)
+        return r + length + 1
+
+    def swap(self, k, writes, delays=None):
+        cycle = CYCLES * k + 1
+        for addr, data in writes:
+            self.write(cycle, addr, data)
+            cycle += 2
+        self.write(cycle, SWAP_CMD, 1)
+        x = k + 1 if cycle % CYCLES <= 5 else k + 2
+        if delays is not None:
+            self.delays.append((x, delays))
+        return x
+
+    # OUTPUT
+    def emit(self, first, last):
+        s = self.s
+        codes = [0x2A] * 48
+        for b in range(first, last):
+            for m in range(s.n_modules):
+                pattern = self.frames.get((b, m), "good")
+                readers = {s.bx(b + 1 + d) for d in range(7) if self.delay(m, b + 1 + d) == d}
+                if pattern == "none" or len(readers) > 1:
+                    continue
+                bx = readers.pop() if readers else s.bx(b + 1)
+                if pattern == "wrong":
+                    bx = (bx + 5) % (vm.BX_MAX + 1)
+                k, p = divmod(CYCLES * b + FRAME_START[m], CYCLES)
+                s.frame(k, p, m, codes, bx=bx, crc_flip=BAD_FLIP if pattern == "bad" else 0)
+
+        self.ops.sort(key=lambda op: op[0])
+        for before, after in zip(self.ops, self.ops[1:]):
+            if after[0] - before[0] < 2:
+                raise ValueError("APB operations set up in cycles %d and %d overlap" % (before[0], after[0]))
+        self.index = {}
+        self.setups = []
+        for cycle, write, addr, data, tag in self.ops:
+            s.cursor = cycle
+            index = s.write(addr, data) if write else s.read(addr)
+            self.setups.append((index, cycle))
+            if tag is not None:
+                self.index[tag] = index
+
+
+def case_status_bit_cycles(s):
+    plan = CyclePlan(s)
+    k = plan.swap(0, [(G_LINK, 0x133)]) + 4
+
+    # BX CHECK
+    # MISMATCH_COUNT 1, then 0, then 1 with DELAY 2 on module 1. The frames of
+    # module 1 that both delays would read are left out at the change.
+    for label, link, delays in (("bx_m1", None, None), ("bx_m0", 0x033, None), ("bx_d2", 0x133, [0, 2, 0])):
+        if link is not None:
+            writes = [(G_LINK, link)] + ([(page(1, 0x00), mode_word(1, delay=2))] if delays else [])
+            plan.swap(k, writes, delays)
+            k += 6
+        for kind in PROBE_KINDS:
+            for side in (0, 1):
+                k = plan.bx_round(k, label, kind, side)
+
+    # LINK EVENTS
+    for label, patterns, changes in (("crc", CRC_ROUND, CRC_ROUND_CHANGES), ("loss", LOSS_ROUND, LOSS_ROUND_CHANGES)):
+        for kind in PROBE_KINDS:
+            for side in (0, 1):
+                k = plan.link_round(k, label, patterns, changes, kind, side)
+    for kind in PROBE_KINDS:
+        for side in (0, 1):
+            k = plan.realign_round(k, kind, side)
+
+    for event in ("BX_MISMATCH", "CRC_ERR", "LOCK_LOSS"):
+        for m in range(s.n_modules):
+            for clear in (True, False):
+                k = plan.edge_round(k, event, m, clear)
+
+    end = k + 3
+    plan.emit(0, end - 1)
+    s.command("Q", end)
+
+    def check(model, expect):
+        done = {}
+        for line in expect:
+            fields = line.split()
+            if fields[0] == "E":
+                done[int(fields[1])] = CYCLES * int(fields[2]) + int(fields[3])
+        late = [(index, cycle) for index, cycle in plan.setups if done[index] != cycle + 1]
+        if late:
+            raise ValueError("APB operations not completing in the cycle after their setup: %s" % late[:4])
+
+        # The BX check owns the masked and misaligned bits, the aligner the
+        # locked bit, and each its own interrupt bits.
+        fields = {True: {"STATUS": 0x110, "IRQ": 0x100000}, False: {"STATUS": 0x001, "IRQ": 0x011000}}
+        probed = 0
+        for name, m, affected in plan.changes:
+            for kind in PROBE_KINDS:
+                own = fields[name[0].startswith("bx")]
+                mask = own[kind] << m if kind in own else FULL
+                before = apb_result(expect, plan.index[(name, m, kind, 0)]) & mask
+                after = apb_result(expect, plan.index[(name, m, kind, 1)]) & mask
+                if kind in own:
+                    good = (before != after) == (kind in affected)
+                else:
+                    good = after - before == int(kind in affected)
+                if not good:
+                    raise ValueError("%s of module %d at %s reads %x before and %x after" % (
+                        kind, m, name, before, after))
+                probed += 1
+        for name, reads in plan.edges:
+            for register, (tag, value, mask) in reads.items():
+                seen = apb_result(expect, plan.index[tag]) & mask
+                if seen != value:
+                    raise ValueError("%s: %s reads %x, not %x" % (name, register, seen, value))
+        return "%d changes read on both sides in %d register pairs, %d event and write cycles" % (
+            len(plan.changes), probed, len(plan.edges))
+    s.require(check)
+
+
 CASES = {
     "enc_showers": (3, 7, 11, case_enc_showers),
     "enc_latency_6": (3, 7, 12, latency_case(6)),
@@ -2513,6 +2753,7 @@ CASES = {
     "bx_wrap": (3, 7, 82, case_bx_wrap),
     "zero_counts": (3, 7, 83, case_zero_counts),
     "drr_cap_clip": (3, 7, 84, case_drr_cap_clip),
+    "status_bit_cycles": (3, 7, 85, case_status_bit_cycles),
 }
 for _modules in range(1, 4):
     for _lanes in range(4, 9):

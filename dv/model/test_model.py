@@ -241,6 +241,84 @@ def test_realign_drops_the_link_word_of_its_access_cycle():
     assert model.modules[0].slots[10 % 8] is None and not model.modules[0].locked
 
 
+# LINK STATUS AND COUNTER CYCLES
+def locked_frames(module, first, last, phase=1, wrong=(), bad=()):
+    """Frames on one module, each read by the input crossing after it; wrong ones carry BX + 5."""
+    frames = []
+    for k in range(first, last):
+        bx = k + 1 + (5 if k in wrong else 0)
+        frames.append(("F", k, phase, module, 0, vm.build_frame(bx, [k % 128] * 48, crc_flip=0x3C if k in bad else 0)))
+    return frames
+
+
+def reads_at(commands, addr, setups, end):
+    return [status_reads(vm.Model(3, 7), commands + [at(setup, "R", addr), ("Q", end)])[-1] for setup in setups]
+
+
+def test_bx_check_shows_at_its_module_cycle():
+    # Module m is checked in cycle P + 3m of input crossing 9, whose frame from crossing 8 has a wrong BX.
+    # With MISMATCH_COUNT 3 the misaligned bit stays low, so only the masked bit moves.
+    for m in range(3):
+        frames = locked_frames(m, 0, 12, wrong=(8,))
+        check = 9 * vm.CYCLES + 3 * m
+        status = reads_at(frames, 0x014, (check, check + 1), 12)
+        assert [value >> (4 + m) & 1 for value in status] == [0, 1], (m, status)
+        counts = reads_at(frames, 0x1FC + 0x100 * m, (check + 1, check + 2), 12)
+        assert counts == [0, 1], (m, counts)
+
+
+def test_misaligned_interrupt_counts_after_the_check():
+    # G_LINK with MISMATCH_COUNT 1 lands at the boundary of crossing 2 (SWAP_CMD set up in crossing 0).
+    link = [at(1, "W", 0x048, 0x133), at(3, "W", 0x00C, 1)]
+    frames = locked_frames(1, 0, 12, wrong=(8,))
+    check = 9 * vm.CYCLES + 3
+    status = reads_at(link + frames, 0x014, (check, check + 1), 12)
+    assert [value >> 9 & 1 for value in status] == [0, 1], status
+    irq = reads_at(link + frames, 0x018, (check + 1, check + 2), 12)
+    assert [value >> 21 & 1 for value in irq] == [0, 1], irq
+
+
+def test_crc_error_counts_in_the_cycle_after_the_sixth_word():
+    # The bad frame of crossing 8 has its sixth word in phase 6, cycle w.
+    frames = locked_frames(0, 0, 12, bad=(8,))
+    w = 8 * vm.CYCLES + 6
+    assert reads_at(frames, 0x1F4, (w + 1, w + 2), 12) == [0, 1]
+    assert [value >> 16 & 1 for value in reads_at(frames, 0x018, (w + 1, w + 2), 12)] == [0, 1]
+
+    # A clear in cycle w + 1 takes the count with it, and a write-1-to-clear there leaves the bit set.
+    clear = status_reads(vm.Model(3, 7), frames + [at(w, "W", 0x008, 0x100), at(w + 4, "R", 0x1F4), ("Q", 12)])
+    assert clear[-1] == 0
+    cleared = status_reads(vm.Model(3, 7), frames + [at(w, "W", 0x018, 1 << 16), at(w + 4, "R", 0x018), ("Q", 12)])
+    assert cleared[-1] >> 16 & 1 == 1
+
+
+def test_lock_loss_counts_in_the_cycle_after_the_last_bad_frame():
+    frames = locked_frames(2, 0, 14, bad=(8, 9, 10))
+    w = 10 * vm.CYCLES + 6
+    assert [value >> 2 & 1 for value in reads_at(frames, 0x014, (w, w + 1), 14)] == [1, 0]
+    assert reads_at(frames, 0x38C, (w + 1, w + 2), 14) == [0, 1]
+    assert reads_at(frames, 0x3F4, (w + 1, w + 2), 14) == [2, 3]
+
+
+def test_realign_counts_in_the_cycle_after_its_access_cycle():
+    # The CTRL write is set up in phase 7 of crossing 9, so its access cycle a is phase 8.
+    frames = locked_frames(0, 0, 14)
+    a = 9 * vm.CYCLES + 8
+    write = [at(a - 1, "W", 0x008, 1)]
+    assert reads_at(frames + write, 0x18C, (a + 1, a + 2), 14) == [0, 1]
+    assert [value >> 12 & 1 for value in reads_at(frames + write, 0x018, (a + 1, a + 2), 14)] == [0, 1]
+    assert reads_at(frames + write, 0x014, (a + 1,), 14)[0] & 1 == 0
+
+
+def test_irq_level_follows_an_event_counted_two_cycles_before():
+    # The CRC error of crossing 8 counts in phase 7, so IRQ_STATUS has the bit in phase 8 and o_irq in
+    # phase 0 of crossing 9.
+    commands = [at(2, "W", 0x01C, 1 << 16), ("I", 9), ("I", 8)] + locked_frames(0, 0, 12, bad=(8,)) + [("Q", 12)]
+    expect = vm.Model(3, 7).run(commands)
+    levels = {int(line.split()[1]): int(line.split()[2]) for line in expect if line.startswith("I ")}
+    assert levels == {8: 0, 9: 1}
+
+
 # SWAPS WHILE THE TIMER IS STOPPED
 SWAP_CMD, SWAP_STATUS, G_LATENCY, A_OUT_LATENCY, SWAP_REFUSED = 0x00C, 0x010, 0x040, 0x06C, 0x09C
 

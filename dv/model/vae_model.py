@@ -438,6 +438,8 @@ class Module:
         self.bad_run = 0
         self.slots = [None] * 8
         self.mismatch_run = 0
+        self.misaligned_state = False  # the BX check's own view, ahead of STATUS
+        self.check_shown = (False, False)  # last masked and misaligned pair sent to STATUS
         self.misaligned = False
         self.masked_last = False
         self.queue = []
@@ -734,7 +736,7 @@ class Model:
         heapq.heapify(self.bank_events)
 
     def bank_until(self, limit, last_order=WRITEBACK):
-        """Run encoder reads, scrub steps and counts in time order up to cycle limit and order last_order."""
+        """Run encoder reads, scrub steps, link status changes and counts in time order up to cycle limit."""
         events = self.bank_events
         while True:
             if self.scrub_next is not None and self.scrub_next <= limit:
@@ -750,8 +752,20 @@ class Model:
             cycle, _, _, action = heapq.heappop(events)
             kind = action[0]
 
-            # A count in the cycle of a CTRL.CLEAR write is lost with the clear.
+            # A count in the cycle of a CTRL.CLEAR write is lost with the clear,
+            # while the interrupt bit of a link count is still raised.
             if cycle == self.clear_cycle and kind in ("count", "pass", "discard"):
+                continue
+            if kind == "link":
+                _, name, m, irq_bit = action
+                if cycle != self.clear_cycle:
+                    self.count(name, m)
+                if irq_bit is not None:
+                    self.raise_irq(1 << (irq_bit + m))
+                continue
+            if kind == "status":
+                module = self.modules[action[1]]
+                module.masked_last, module.misaligned = action[2], action[3]
                 continue
             if kind == "read":
                 self.encoder_read(action[1], action[2])
@@ -785,21 +799,21 @@ class Model:
             mode = settings.module_mode(m)
             slot = module.slots[(c - 1 - settings.delay(m)) % 8]
             match = slot is not None and slot[0] == self.bx
-            if slot is not None and not match:
-                self.count("BX_MISMATCH", m)
+            mismatch = slot is not None and not match
+            rise = False
+            if mismatch:
                 module.mismatch_run += 1
                 limit = max(1, (settings.link >> 8) & 0xF)
-                if module.mismatch_run >= limit and not module.misaligned:
-                    module.misaligned = True
-                    self.raise_irq(1 << (20 + m))
+                rise = module.mismatch_run >= limit and not module.misaligned_state
+                module.misaligned_state |= rise
             elif match:
                 module.mismatch_run = 0
-                module.misaligned = False
+                module.misaligned_state = False
             else:
                 module.mismatch_run = 0
             masked = not match or mode == MODE_DISABLED
-            module.masked_last = masked
             entry["masked"][m] = masked
+            self.bx_check(m, masked, mismatch, rise)
             cells = None
             if not masked and mode == MODE_THRESHOLD:
                 cells = calibrate(frame_codes(slot[1]), settings.cal_bytes(m), settings.cal_shift(m))
@@ -824,6 +838,16 @@ class Model:
                 record.queued = self.now + 3 * m + QUEUE_EDGE
                 self.pending_records[(c, m)] = record
         self.ring[c + latency] = entry
+
+    def bx_check(self, m, masked, mismatch, rise):
+        """Module m is checked in cycle P + 3m and counts in the cycle after."""
+        module = self.modules[m]
+        check = self.now + 3 * m
+        if (masked, module.misaligned_state) != module.check_shown:
+            module.check_shown = (masked, module.misaligned_state)
+            self.bank_event(check, FINISH, ("status", m, masked, module.misaligned_state))
+        if mismatch:
+            self.bank_event(check + 1, FINISH, ("link", "BX_MISMATCH", m, 20 if rise else None))
 
     def write_record(self, c):
         self.written = {}
@@ -978,8 +1002,7 @@ class Model:
             module.bad_run = 0
             self.store_frame(m, frame)
             return
-        self.count("CRC_ERR", m)
-        self.raise_irq(1 << (16 + m))
+        self.bank_event(self.now + 1, FINISH, ("link", "CRC_ERR", m, 16))
         module.bad_run += 1
         if module.bad_run >= max(1, (link >> 4) & 0xF):
             self.drop_lock(m)
@@ -990,8 +1013,7 @@ class Model:
         module.candidate = []
         module.good_run = 0
         module.bad_run = 0
-        self.count("LOCK_LOSS", m)
-        self.raise_irq(1 << (12 + m))
+        self.bank_event(self.now + 1, FINISH, ("link", "LOCK_LOSS", m, 12))
 
     # SCRUBBER
     def scrub_skip(self, limit):
@@ -1361,11 +1383,12 @@ class Model:
     def cycle(self, t, reset, after_reset, strobe, sum_requests):
         """One clock cycle. after_reset is set when i_rst_n was low in the cycle before."""
         self.now = t
-        if (t + 1) % CYCLES == 0 and (t + 1) // CYCLES in self.irq_checks:
-            self.irq_checks[(t + 1) // CYCLES] = self.irq_level  # o_irq is registered
+        irq_check = (t + 1) // CYCLES if (t + 1) % CYCLES == 0 and (t + 1) // CYCLES in self.irq_checks else None
 
         # HELD IN RESET
         if reset and after_reset:
+            if irq_check is not None:
+                self.irq_checks[irq_check] = self.irq_level
             self.apb_cycle(t, False, True)
             if t >= 0 and t % CYCLES == 0:
                 self.boundaries.append((t, "stopped", None))
@@ -1379,6 +1402,11 @@ class Model:
         # A bit flipped in this cycle is seen by the reads of this cycle, and
         # writes at its end come after them.
         self.bank_until(t - 1)
+
+        # o_irq is registered, so it shows the interrupt bits of this cycle
+        # once the events of the cycle before have landed.
+        if irq_check is not None:
+            self.irq_checks[irq_check] = int(bool(self.irq_status & self.irq_enable))
         for item in self.events.get(t, ()):
             if item[0] == "V":
                 bank, word, bit = item[3], item[4], item[5]
