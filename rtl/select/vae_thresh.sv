@@ -146,10 +146,16 @@ module vae_thresh
     return clear;
   endfunction
 
+  // i_keep comes from tag flops that clear only at the first reset edge, and that edge still
+  // samples their power-up value, so the checks are disabled in reset.
   a_count_range :
-  assert property (@(posedge i_clk) i_keep |-> count_e_r <= TH_COUNT_W'(CELLS_PER_CYCLE));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_keep |-> count_e_r <= TH_COUNT_W'(CELLS_PER_CYCLE));
 
+  // verilog_format: off
   a_tail_clear :
-  assert property (@(posedge i_clk) i_keep |-> tail_clear(entries_e_r, count_e_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_keep |-> tail_clear(entries_e_r, count_e_r));
+  // verilog_format: on
 
 endmodule

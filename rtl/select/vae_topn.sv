@@ -96,7 +96,9 @@ module vae_topn
   assign o_words = words_r;
 
   // ASSERTIONS
+  // i_emit comes from tag flops that clear only at the first reset edge, and that edge still
+  // samples their power-up value, so the check is disabled in reset.
   a_running_sorted :
-  assert property (@(posedge i_clk) i_emit |-> topn_sorted(running_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_emit |-> topn_sorted(running_r));
 
 endmodule
