@@ -110,7 +110,7 @@ An access that is still stalled at the first reset edge is dropped and completes
 The testbench fails a case at the first mismatch it reports after 20 mismatches, at a missing lane strobe, at an APB access that does not finish within 64 cycles, or when its cycle watchdog expires.
 
 ``make test`` runs every case on its own generator seed with testbench seed 1.
-A probe outside ``make ci``, with a driver script that is not kept, ran 60 generated cases (all but ``fixed_latency_100k``, ``bx_wrap`` and the sweep cases, on the generator of commit c98734d) with seeds 1 to 24 for both the generator and the testbench.
+A probe outside ``make ci``, with a driver script that is not kept, ran 60 generated cases (all but ``fixed_latency_100k``, ``bx_wrap`` and the sweep cases, on the generator and RTL of commit 4bc4dee) with seeds 1 to 24 for both the generator and the testbench.
 Every run compared clean, except that on start-up seeds 2, 16 and 22 three select-unit assertions fired at the first reset edge, where they sampled power-up tag values.
 Those assertions are now disabled in reset, and ``topn``, ``thr_entries`` and ``enc_showers`` pass on those seeds and on 34, 48, 54 and 57.
 
