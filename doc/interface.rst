@@ -200,6 +200,10 @@ A mismatch masks the module for that crossing and counts one BX mismatch.
 Module m is read and checked in cycle P + 3m, with P the boundary of input crossing c.
 Its masked and misaligned bits in ``STATUS`` show the result to a read whose setup phase is in cycle P + 3m + 1 or later.
 A BX mismatch and a rising misaligned status count in cycle P + 3m + 1, on ``BX_MISMATCH`` and on the misaligned interrupt bit, and a read whose setup phase is in cycle P + 3m + 2 or later sees them.
+A relock boundary F in or before cycle P + 3m cuts the check of module m for crossing c.
+Its slot is then not read, and its status bits, ``BX_MISMATCH``, the misaligned interrupt bit and its run of mismatches stay as they were.
+A check in cycle P + 3m before F shows and counts as above, also when its count cycle is F itself.
+The flush empties every slot, so a crossing after F that reads a slot from before F finds no valid frame.
 
 Module m is masked in input crossing c when its slot is not valid, its BX mismatches, or its mode is disabled.
 A masked module's cells are all zero, its fixed record is zero and flagged masked, and it produces no threshold record.
