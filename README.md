@@ -161,9 +161,9 @@ Their cell and flop counts come from the synthesis step of `make pnr UNIT=name`,
 | | cfg_wbank | vae_wbank, both weight banks, too large to lay out | 124,739 | 17,529 |
 | | cfg_wbank_group | vae_wbank_words, BASE 0, WORDS 48, one of the six groups of 48 dense slice words | 17,233 | 1,872 |
 | | cfg_wbank_set | vae_wbank_set, the conv, bias and shift words of one bank with their decoders | 10,934 | 1,297 |
-| | cfg_wbank_dense | vae_wbank_dense_slice (syn/vae_wbank_dense_slice.sv), the dense slice read with its codewords registered, utilization 30% | 16,283 | 5,330 |
+| | cfg_wbank_dense | vae_wbank_dense_slice (syn/vae_wbank_dense_slice.sv), the dense slice read behind one group of 48 bank words that is written through one codeword port, utilization 30% | 22,843 | 5,330 |
 
-sched_alloc meets setup with +623.3 ps at WC and hold with +13.7 ps at BC before layout (OpenSTA run by hand on the netlist of the synthesis step of `make pnr UNIT=sched_alloc`). cfg_wbank_dense counted 14,192 cells and 3,458 flops without the input registers of its wrapper. The slices not yet laid out, and the two runs of cfg_wbank_dense that stopped in clock-tree synthesis, are listed under `feature:pnr`.
+sched_alloc meets setup with +623.3 ps at WC and hold with +13.7 ps at BC before layout (OpenSTA run by hand on the netlist of the synthesis step of `make pnr UNIT=sched_alloc`). cfg_wbank_dense counted 14,192 cells and 3,458 flops without its wrapper. OpenSTA on the netlist of the synthesis step of the new wrapper (run by hand, ideal clock) gives +1,493.0 ps setup at WC and +17.2 ps hold at BC, and only the 48 bits of the write port reach flops from inputs. The slices not yet laid out, and the two runs of cfg_wbank_dense that stopped in clock-tree synthesis, are listed under `feature:pnr`.
 
 ### Layout
 
@@ -177,8 +177,8 @@ A unit laid out alone sees its inputs launched from an ideal clock edge while it
 | dense_column | vae_dense_slice, COLUMN 0 | 84fdda1 | 10,545 / 13,185 | 1,826.2 | 46.3% | +909.3 / +992.2 | +35.3 / +8.0 | 0 | 0 | 2,416 | 43 min | pass |
 | sched_format | vae_format, N_MODULES 1, N_LANES 4 | 84fdda1 | 8,039 / 9,498 | 1,060.3 | 45.8% | +821.0 / +1,370.7 | +23.1 / +13.7 | 0 | 0 | 1,339 | 43 min | pass |
 | cfg_settings | vae_mod_settings, MODULE_INDEX 0, N_LANES 4 | 84fdda1 | 8,789 / 9,598 | 1,686.4 | 43.3% | +461.8 / +739.9 | +54.9 / +20.8 | 0 | 0 | 215 | 46 min | pass |
-| select | vae_select | copy of 3a0e8d8, select RTL as now | 19,995 / 22,077 | 3,174.1 | 43.3% | +968.5 / +1,457.9 | +32.6 / +2.7 | 0 | 0 | 2,221 | 2 h 29 min of flow steps, 8.0 GB peak | pass |
-| cfg_apb | vae_apb, N_MODULES 1, N_LANES 4, utilization 30% | 380a084 | 2,956 / 4,023 | 423.8 | 37.8% | +603.3 / +856.5 | +1.7 / +10.7 | 0 | 0 | 8 | 21 min | pass |
+| select | vae_select | copy of 3a0e8d8, select logic as now | 19,995 / 22,077 | 3,174.1 | 43.3% | +968.5 / +1,457.9 | +32.6 / +2.7 | 0 | 0 | 2,221 | 2 h 29 min of flow steps, 8.0 GB peak | pass |
+| cfg_apb | vae_apb, N_MODULES 1, N_LANES 4, utilization 30% | 814853e | 2,980 / 4,049 | 426.2 | 37.8% | +592.4 / +843.4 | +5.4 / +10.6 | 0 | 0 | 19 | 1 h 00 min beside the conv layout, 2.0 GB peak | pass |
 | cfg_swap | vae_swap, N_MODULES 1, N_LANES 4 | 84fdda1 | 312 / 366 | 53.7 | 45.1% | +726.5 / +909.8 | +4.5 / +10.0 | 0 | 0 | 4 | 5 min | pass |
 | input | vae_input, N_MODULES 1 | 1ef9629 | 36,554 / 40,495 | 5,367.6 | 43.7% | +31.0 / +1,024.5 | +78.0 / +26.1 | 0 | 0 | 4,734 | 1 h 37 min, 12.1 GB peak | pass |
 | sched_ring | vae_ring, N_MODULES 1 | 1ef9629 | 33,750 / 36,972 | 5,307.5 | 43.6% | +24.3 / +506.4 | +109.9 / +43.4 | 0 | 0 | 924 | 1 h 51 min, 12.6 GB peak | pass |
@@ -186,7 +186,8 @@ A unit laid out alone sees its inputs launched from an ideal clock edge while it
 The first cfg_apb run stopped in I/O placement because its 1,410 ports outnumbered the pin sites of a die at 40% utilization, so cfg_apb is laid out at 30%.
 The first dense_column run stopped in clock-tree synthesis, where the hold repair reached the default buffer limit with 1,025 endpoints still failing, and that led to syn/pnr_hold.tcl.
 cfg_wbank_dense stopped in clock-tree synthesis in both of its runs (commits eda8386 and 542ebc9), because its 1,872 codeword bits run from ports straight into flops. The hold repair reached its limit of 60% new buffers with 11,384 buffers and -119.7 ps left in the first run, and with 12,966 buffers and -121.8 ps in the second, where syn/vae_wbank_dense_slice.sv registers the codewords in front (`feature:pnr`).
-The select run was stopped twice in detailed routing, once at the end of a session and once by the kernel's out-of-memory killer while a synthesis and a gate-level simulation ran beside it, and its third start went on from global routing. It was laid out on a copy of commit 3a0e8d8 with the changes of that time, whose select RTL, package and shared modules used by select are the same as on the current commit.
+The select run was stopped twice in detailed routing, once at the end of a session and once by the kernel's out-of-memory killer while a synthesis and a gate-level simulation ran beside it, and its third start went on from global routing. It was laid out on a copy of commit 3a0e8d8 with the changes of that time, whose select logic, package and shared modules used by select are the same as on the current commit. Three select assertions have since been disabled in reset, which synthesis does not read.
+cfg_apb was laid out again on commit 814853e, because its read-data register now has a reset.
 
 ## Known issues
 
