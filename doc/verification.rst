@@ -226,6 +226,8 @@ These cases check the timing rules directly:
      - bank swaps with the timer running, each followed by a bank write whose first access cycle is the cycle after the ``SWAP_CMD`` access cycle, the last pending cycle, X, the last cycle of the hold, the boundary of X + 2 or the cycle after it, with reads and settings writes inside the hold and a bank write after a settings-only swap. Then bank swaps while the timer is stopped, and with the first strobe one to six cycles after the access cycle.
    * - ``status_bit_cycles``
      - reads of ``STATUS``, ``IRQ_STATUS`` and the ``BX_MISMATCH``, ``CRC_ERR`` and ``LOCK_LOSS`` counters in the cycle before and the first cycle of 375 changes on every module, with ``DELAY`` 0 and 2: BX mismatches with ``MISMATCH_COUNT`` 1 and 0, a good frame after them, a crossing without a frame, a CRC error, a lock loss, a realign, and a ``CTRL.CLEAR`` and a write-1-to-clear in the count cycle
+   * - ``relock_check_cut``
+     - 320 relocks whose boundary F falls in each cycle from P + 1 to P + 8 of a crossing in which every module carries a wrong BX, with ``MISMATCH_COUNT`` 1, and 2 after a mismatching crossing before, and ``DELAY`` 0 and 2 on module 1, with ``STATUS``, ``IRQ_STATUS`` and ``BX_MISMATCH`` read on both sides of F and of F + 3m + 1
    * - ``reset_stalled_access``
      - shadow writes stalled by a pending swap and shadow-bank writes stalled by the bank hold, each held through a reset into the cycles after it, and reads held through a reset after a read of a register that is not zero
    * - ``stall_pslverr_shadow``, ``stall_pslverr_shadow_m2``

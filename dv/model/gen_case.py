@@ -2465,6 +2465,34 @@ LOSS_ROUND_CHANGES = (None, {"IRQ", "CRC_ERR"}, {"CRC_ERR"}, {"STATUS", "IRQ", "
                       None, None, {"STATUS"}, None)
 
 
+def place_ops(plan):
+    """Issue the pinned APB operations of a plan in time order and keep the index of each tagged one."""
+    plan.ops.sort(key=lambda op: op[0])
+    for before, after in zip(plan.ops, plan.ops[1:]):
+        if after[0] - before[0] < 2:
+            raise ValueError("APB operations set up in cycles %d and %d overlap" % (before[0], after[0]))
+    plan.index = {}
+    plan.setups = []
+    for cycle, write, addr, data, tag in plan.ops:
+        plan.s.cursor = cycle
+        index = plan.s.write(addr, data) if write else plan.s.read(addr)
+        plan.setups.append((index, cycle))
+        if tag is not None:
+            plan.index[tag] = index
+
+
+def require_prompt_ops(plan, expect):
+    """Every pinned operation must complete in the cycle after its setup, or the reads miss their cycles."""
+    done = {}
+    for line in expect:
+        fields = line.split()
+        if fields[0] == "E":
+            done[int(fields[1])] = CYCLES * int(fields[2]) + int(fields[3])
+    late = [(index, cycle) for index, cycle in plan.setups if done[index] != cycle + 1]
+    if late:
+        raise ValueError("APB operations not completing in the cycle after their setup: %s" % late[:4])
+
+
 class CyclePlan:
     """APB operations pinned to exact cycles, link frames by crossing and the changes that the reads straddle."""
 
@@ -2604,18 +2632,7 @@ class CyclePlan:
                 k, p = divmod(CYCLES * b + FRAME_START[m], CYCLES)
                 s.frame(k, p, m, codes, bx=bx, crc_flip=BAD_FLIP if pattern == "bad" else 0)
 
-        self.ops.sort(key=lambda op: op[0])
-        for before, after in zip(self.ops, self.ops[1:]):
-            if after[0] - before[0] < 2:
-                raise ValueError("APB operations set up in cycles %d and %d overlap" % (before[0], after[0]))
-        self.index = {}
-        self.setups = []
-        for cycle, write, addr, data, tag in self.ops:
-            s.cursor = cycle
-            index = s.write(addr, data) if write else s.read(addr)
-            self.setups.append((index, cycle))
-            if tag is not None:
-                self.index[tag] = index
+        place_ops(self)
 
 
 def case_status_bit_cycles(s):
@@ -2653,14 +2670,7 @@ def case_status_bit_cycles(s):
     s.command("Q", end)
 
     def check(model, expect):
-        done = {}
-        for line in expect:
-            fields = line.split()
-            if fields[0] == "E":
-                done[int(fields[1])] = CYCLES * int(fields[2]) + int(fields[3])
-        late = [(index, cycle) for index, cycle in plan.setups if done[index] != cycle + 1]
-        if late:
-            raise ValueError("APB operations not completing in the cycle after their setup: %s" % late[:4])
+        require_prompt_ops(plan, expect)
 
         # The BX check owns the masked and misaligned bits, the aligner the
         # locked bit, and each its own interrupt bits.
@@ -2687,6 +2697,205 @@ def case_status_bit_cycles(s):
                     raise ValueError("%s: %s reads %x, not %x" % (name, register, seen, value))
         return "%d changes read on both sides in %d register pairs, %d event and write cycles" % (
             len(plan.changes), probed, len(plan.edges))
+    s.require(check)
+
+
+# RELOCK ACROSS A BX CHECK
+CUT_ROUND = 7  # DUT crossings from one round's target crossing to the next
+CUT_BLOCKS = ((1, 0), (1, 2), (2, 0), (2, 2))  # MISMATCH_COUNT and DELAY of module 1
+
+
+def cut_reads(n_modules):
+    """Reads around F and around F + 3m + 1 as (offset from F, register, module), packed so that none overlap."""
+    status = {-1, 0} | {3 * m + side for m in range(n_modules) for side in (0, 1)}
+    irq = {0, 1} | {3 * m + 1 + side for m in range(n_modules) for side in (0, 1)}
+    wanted = [(offset, "STATUS", None) for offset in sorted(status)]
+    wanted += [(offset, "IRQ", None) for offset in sorted(irq)]
+    for m in range(n_modules):
+        wanted += [(offset, "BX_MISMATCH", m) for offset in sorted({0, 1, 3 * m + 1, 3 * m + 2})]
+    rounds = []
+    for read in wanted:
+        for group in rounds:
+            if all(abs(read[0] - other[0]) >= 2 for other in group):
+                group.append(read)
+                break
+        else:
+            rounds.append([read])
+    return rounds
+
+
+class CutPlan:
+    """DUT boundaries, strobe pins, frames and APB operations of a case whose relocks cut BX checks."""
+
+    def __init__(self, s):
+        self.s = s
+        self.segments = [(0, 0)]  # (boundary cycle, DUT crossing) where each stretch of the grid starts
+        self.relocks = []
+        self.delays = [(0, 0)]  # (first DUT crossing, DELAY of module 1)
+        self.wrong = set()  # DUT crossings that read a frame with a wrong BX
+        self.ops = []  # (setup cycle, write, addr, data, tag)
+        self.rounds = []
+
+    def boundary(self, n):
+        cycle, first = [segment for segment in self.segments if segment[1] <= n][-1]
+        return cycle + CYCLES * (n - first)
+
+    def crossing_at(self, t):
+        cycle, first = [segment for segment in self.segments if segment[0] <= t][-1]
+        return first + (t - cycle) // CYCLES
+
+    def delay(self, m, n):
+        return [delay for first, delay in self.delays if first <= n][-1] if m == 1 else 0
+
+    def swap(self, t, writes):
+        """Shadow writes and SWAP_CMD from setup cycle t; returns X."""
+        for addr, data in writes:
+            self.ops.append((t, True, addr, data, None))
+            t += 2
+        self.ops.append((t, True, SWAP_CMD, 1, None))
+        access = t + 1
+        return self.crossing_at(access + 3 + CYCLES - 1)
+
+    def round(self, c, offset, limit, reads):
+        """Relock boundary F = P + offset, with P the boundary of DUT crossing c, and reads around it."""
+        start = self.boundary(c)
+        relock = start + offset
+        self.ops.append((self.boundary(c - 3) + 1, True, IRQ_STATUS, FULL, None))
+        self.wrong.add(c)
+        if limit == 2:
+            self.wrong.add(c - 1)
+        tags = []
+        for shift, kind, m in reads:
+            addr = STATUS if kind == "STATUS" else IRQ_STATUS if kind == "IRQ" else page(m, MODULE_COUNTER[kind])
+            tag = (len(self.rounds), shift, kind, m)
+            self.ops.append((relock + shift, False, addr, 0, tag))
+            tags.append(tag)
+        self.segments.append((relock, c + 1))
+        self.relocks.append(relock)
+        self.rounds.append({"start": start, "relock": relock, "offset": offset, "limit": limit, "tags": tags})
+
+    # OUTPUT
+    def emit(self, end):
+        s = self.s
+        last = self.crossing_at(CYCLES * end)
+
+        # STROBE PINS
+        # The regular strobes between the three of a relock would end their
+        # run, so they are left out.
+        pins = {self.boundary(n) - 1 for n in range(last + 1)}
+        for relock in self.relocks:
+            pins = {pin for pin in pins if not relock - CYCLES * 2 - 1 < pin < relock - 1}
+            pins |= {relock - 1 - CYCLES * i for i in range(3)}
+        for k in range(end + 1):
+            if CYCLES * k - 1 not in pins:
+                s.command("N", k)
+        for pin in sorted(pins):
+            if pin % CYCLES != CYCLES - 1:
+                s.command("S", pin // CYCLES, pin % CYCLES)
+
+        # FRAMES
+        # A frame of module 1 that two delays would read is left out, and so
+        # are frames in the short crossings cut by a relock.
+        codes = [0x2A] * 48
+        for b in range(last - 1):
+            start = self.boundary(b)
+            if self.boundary(b + 1) - start != CYCLES:
+                continue
+            for m in range(s.n_modules):
+                readers = [n for n in range(b + 1, b + 8) if n - 1 - self.delay(m, n) == b]
+                if len(readers) > 1:
+                    continue
+                n = readers[0] if readers else b + 1
+                bx = (n + (5 if n in self.wrong else 0)) % (vm.BX_MAX + 1)
+                k, p = divmod(start + 2, CYCLES)
+                s.frame(k, p, m, codes, bx=bx)
+
+        place_ops(self)
+
+
+def cut_rule(plan, n_modules):
+    """Module fields of every read as the relock rule gives them, independent of the model."""
+    wanted = {}
+    totals = [0] * n_modules
+    for entry in plan.rounds:
+        start, relock, limit = entry["start"], entry["relock"], entry["limit"]
+        for m in range(n_modules):
+            # c - 2 matches, c - 1 matches or mismatches, c mismatches unless
+            # cut, and crossing c + 1 reads a flushed slot.
+            checks = [(start - 2 * CYCLES + 3 * m, "match"),
+                      (start - CYCLES + 3 * m, "mismatch" if limit == 2 else "match")]
+            if start + 3 * m < relock:
+                checks.append((start + 3 * m, "mismatch"))
+            checks.append((relock + 3 * m, "empty"))
+            for tag in entry["tags"]:
+                _, shift, kind, module = tag
+                if module not in (None, m):
+                    continue
+                t = relock + shift
+                masked = misaligned = rise = False
+                run = counted = 0
+                for check, result in checks:
+                    if check + 1 > t:
+                        break
+                    masked = result != "match"
+                    run = run + 1 if result == "mismatch" else 0
+                    if result == "match":
+                        misaligned = False
+                    if result == "mismatch" and check + 2 <= t:
+                        counted += 1
+                    if run >= limit and not misaligned:
+                        misaligned = True
+                        rise = rise or check + 2 <= t
+                if kind == "STATUS":
+                    field = wanted.setdefault(tag, [0, 0])
+                    field[0] |= (masked << (4 + m)) | (misaligned << (8 + m))
+                    field[1] |= 0x110 << m
+                elif kind == "IRQ":
+                    field = wanted.setdefault(tag, [0, 0])
+                    field[0] |= rise << (20 + m)
+                    field[1] |= 1 << (20 + m)
+                else:
+                    wanted[tag] = [totals[m] + counted, FULL]
+            totals[m] += sum(result == "mismatch" for _, result in checks)
+    return wanted
+
+
+def case_relock_check_cut(s):
+    plan = CutPlan(s)
+    rounds = cut_reads(s.n_modules)
+    c = 4
+    link, delay = 3, 0
+    for limit, block_delay in CUT_BLOCKS:
+        writes = []
+        if limit != link:
+            writes.append((G_LINK, 0x033 | limit << 8))
+        if block_delay != delay:
+            writes.append((page(1, 0x00), mode_word(1, delay=block_delay)))
+        link, delay = limit, block_delay
+        x = plan.swap(plan.boundary(c) + 1, writes)
+        plan.delays.append((x, delay))
+        c = x + 6
+        for offset in range(1, CYCLES):
+            for reads in rounds:
+                plan.round(c, offset, limit, reads)
+                c += CUT_ROUND
+    end = (plan.boundary(c) + CYCLES - 1) // CYCLES
+    plan.emit(end)
+    s.command("Q", end)
+
+    def check(model, expect):
+        found = [CYCLES * int(line.split()[1]) + int(line.split()[2]) for line in expect if line.startswith("R ")]
+        if found != plan.relocks:
+            raise ValueError("relock boundaries %s, not %s" % (found[:4], plan.relocks[:4]))
+        require_prompt_ops(plan, expect)
+        for tag, (value, mask) in cut_rule(plan, s.n_modules).items():
+            seen = apb_result(expect, plan.index[tag]) & mask
+            if seen != value:
+                raise ValueError("round %d, F %+d, %s of module %s reads %x, not %x" % (
+                    tag[0], tag[1], tag[2], tag[3], seen, value))
+        cut = sum(entry["start"] + 3 * m >= entry["relock"] for entry in plan.rounds for m in range(s.n_modules))
+        return "%d relocks, %d reads as the rule gives them, %d module checks cut" % (
+            len(plan.relocks), len(plan.index), cut)
     s.require(check)
 
 
@@ -2754,6 +2963,7 @@ CASES = {
     "zero_counts": (3, 7, 83, case_zero_counts),
     "drr_cap_clip": (3, 7, 84, case_drr_cap_clip),
     "status_bit_cycles": (3, 7, 85, case_status_bit_cycles),
+    "relock_check_cut": (3, 7, 86, case_relock_check_cut),
 }
 for _modules in range(1, 4):
     for _lanes in range(4, 9):

@@ -278,6 +278,34 @@ def test_misaligned_interrupt_counts_after_the_check():
     assert [value >> 21 & 1 for value in irq] == [0, 1], irq
 
 
+def relock_strobes(boundary, offset, end):
+    """Three strobes that make boundary + offset a relock boundary, with no strobe after them up to crossing end."""
+    relock = boundary + offset
+    pins = [divmod(relock - 1 - vm.CYCLES * i, vm.CYCLES) for i in range(3)]
+    return [("S", k, p) for k, p in pins] + [("N", k) for k in range(boundary // vm.CYCLES - 1, end)]
+
+
+def test_relock_cuts_a_bx_check_in_or_after_its_boundary():
+    # Module 1 of input crossing 9 (boundary P) is checked in P + 3 against the wrong BX of frame 8, with
+    # MISMATCH_COUNT 1. A relock boundary F from P + 1 to P + 3 cuts the check, so nothing counts and the
+    # masked bit keeps the match of crossing 8 until the empty slot of crossing F shows in F + 4. From
+    # P + 4 on the check runs before F and counts in P + 4.
+    link = [at(1, "W", 0x048, 0x133), at(3, "W", 0x00C, 1)]
+    frames = locked_frames(1, 0, 9, wrong=(8,))
+    boundary = 9 * vm.CYCLES
+    for offset in range(1, 6):
+        commands = link + frames + relock_strobes(boundary, offset, 14)
+        relock = boundary + offset
+        cut = offset <= 3
+        counts = reads_at(commands, 0x2FC, (relock, relock + 1, relock + 8), 14)
+        status = reads_at(commands, 0x014, (relock + 3, relock + 4, relock + 8), 14)
+        irq = reads_at(commands, 0x018, (relock + 8,), 14)
+        assert counts == ([0, 0, 0] if cut else [int(offset == 5), 1, 1]), (offset, counts)
+        assert [value >> 5 & 1 for value in status] == [int(not cut), 1, 1], (offset, status)
+        assert [value >> 9 & 1 for value in status] == [int(not cut)] * 3, (offset, status)
+        assert irq[0] >> 21 & 1 == int(not cut), (offset, irq)
+
+
 def test_crc_error_counts_in_the_cycle_after_the_sixth_word():
     # The bad frame of crossing 8 has its sixth word in phase 6, cycle w.
     frames = locked_frames(0, 0, 12, bad=(8,))

@@ -438,8 +438,6 @@ class Module:
         self.bad_run = 0
         self.slots = [None] * 8
         self.mismatch_run = 0
-        self.misaligned_state = False  # the BX check's own view, ahead of STATUS
-        self.check_shown = (False, False)  # last masked and misaligned pair sent to STATUS
         self.misaligned = False
         self.masked_last = False
         self.queue = []
@@ -609,7 +607,10 @@ class Model:
         self.ring = {}
         self.pending_records = {}
         self.discards = {}
-        self.bank_events = [event for event in self.bank_events if event[3][0] != "discard"]
+
+        # BX checks not yet run in this cycle are cut with their counts, while
+        # a count that lands here from a check in the cycle before stays.
+        self.bank_events = [event for event in self.bank_events if event[3][0] not in ("discard", "check")]
         heapq.heapify(self.bank_events)
 
         # The words allocated for this crossing never reach the lanes, so
@@ -763,9 +764,8 @@ class Model:
                 if irq_bit is not None:
                     self.raise_irq(1 << (irq_bit + m))
                 continue
-            if kind == "status":
-                module = self.modules[action[1]]
-                module.masked_last, module.misaligned = action[2], action[3]
+            if kind == "check":
+                self.run_check(cycle, *action[1:])
                 continue
             if kind == "read":
                 self.encoder_read(action[1], action[2])
@@ -799,21 +799,10 @@ class Model:
             mode = settings.module_mode(m)
             slot = module.slots[(c - 1 - settings.delay(m)) % 8]
             match = slot is not None and slot[0] == self.bx
-            mismatch = slot is not None and not match
-            rise = False
-            if mismatch:
-                module.mismatch_run += 1
-                limit = max(1, (settings.link >> 8) & 0xF)
-                rise = module.mismatch_run >= limit and not module.misaligned_state
-                module.misaligned_state |= rise
-            elif match:
-                module.mismatch_run = 0
-                module.misaligned_state = False
-            else:
-                module.mismatch_run = 0
             masked = not match or mode == MODE_DISABLED
             entry["masked"][m] = masked
-            self.bx_check(m, masked, mismatch, rise)
+            self.bank_event(self.now + 3 * m, FINISH, ("check", m, masked, match, slot is not None and not match,
+                                                       max(1, (settings.link >> 8) & 0xF)))
             cells = None
             if not masked and mode == MODE_THRESHOLD:
                 cells = calibrate(frame_codes(slot[1]), settings.cal_bytes(m), settings.cal_shift(m))
@@ -839,15 +828,22 @@ class Model:
                 self.pending_records[(c, m)] = record
         self.ring[c + latency] = entry
 
-    def bx_check(self, m, masked, mismatch, rise):
-        """Module m is checked in cycle P + 3m and counts in the cycle after."""
+    def run_check(self, cycle, m, masked, match, mismatch, limit):
+        """BX check of module m in cycle P + 3m; its counts land in the cycle after."""
         module = self.modules[m]
-        check = self.now + 3 * m
-        if (masked, module.misaligned_state) != module.check_shown:
-            module.check_shown = (masked, module.misaligned_state)
-            self.bank_event(check, FINISH, ("status", m, masked, module.misaligned_state))
+        rise = False
         if mismatch:
-            self.bank_event(check + 1, FINISH, ("link", "BX_MISMATCH", m, 20 if rise else None))
+            module.mismatch_run += 1
+            rise = module.mismatch_run >= limit and not module.misaligned
+            module.misaligned |= rise
+        elif match:
+            module.mismatch_run = 0
+            module.misaligned = False
+        else:
+            module.mismatch_run = 0
+        module.masked_last = masked
+        if mismatch:
+            self.bank_event(cycle + 1, FINISH, ("link", "BX_MISMATCH", m, 20 if rise else None))
 
     def write_record(self, c):
         self.written = {}
