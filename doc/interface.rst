@@ -450,9 +450,9 @@ Latency changes
 ~~~~~~~~~~~~~~~
 
 When L decreases at X, fixed records of input crossings before X that are due at or after X + L_new are discarded, one count per module record on ``FIXED_DISCARD``.
-The record of module m due in crossing d is discarded when the record of the same module from input crossing c = d - L_new takes its place in the ring, and it is counted in cycle P + 3m + 16, with P the boundary of crossing c, as a weight error would be.
+The record of module m due in crossing d is discarded when the record of the same module from input crossing c = d - L_new takes its place in the ring, and it is counted in cycle P + 3m + 16, with P the boundary of crossing c.
 A register read returns the count when its setup phase is in cycle P + 3m + 17 or later.
-A flush at a relock boundary F discards without counting the records whose count cycle is F or later.
+A flush at a relock boundary F discards without counting the records whose count cycle is F or later, so unlike a weight error a discard whose count cycle is F itself is not counted.
 When L increases, crossings X + L_old to X + L_new - 1 have no bound input crossing.
 
 Weight banks
