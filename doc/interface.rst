@@ -393,6 +393,16 @@ A flush drops every queued record of every module, with the same counting and fl
 The threshold record of module m in input crossing c is queued at the edge that ends cycle P + 3m + 11, where P is the boundary of c.
 A flush at a relock boundary F counts it as a truncation when P + 3m + 11 < F, and otherwise discards it in the datapath without a count.
 
+The counts land at these edges, and a read of ``TRUNC`` or ``IRQ_STATUS`` whose setup phase is in the cycle after the edge sees them:
+
+- drops at the allocation of crossing c, deadline drops and the drops of an output-side switch alike, at the edge that ends the last cycle of crossing c - 1;
+- a drop at write of record c - 3 at the edge that ends cycle P + 3m + 11, with P the boundary of c - 3, where it would have been queued;
+- the records of a flush at the edge that ends the relock boundary F.
+
+The drops of one allocation or one flush add to the counter in one step.
+A relock boundary in crossing c - 1 abandons the allocation of crossing c, and the flush counts its records instead, so no record counts twice.
+A ``CTRL.CLEAR`` whose access cycle ends at the counting edge loses the whole step, so ``TRUNC`` can read 0 while the truncation interrupt bit is set.
+
 Configuration and swaps
 -----------------------
 
@@ -745,7 +755,6 @@ These rules settle cases that the sections above leave open.
 - A shadow-bank write that stalled lands in the bank that is the shadow bank when it completes.
 - ``FIXED_DISCARD`` counts masked (zero) fixed records as well.
 - ``IRQ_ENABLE`` stores only the bits of modules that exist.
-- A drop at the allocation of crossing c is counted during crossing c - 1. The cycle within the crossing is not specified, so software that must see a count reads it one crossing later.
 - One watchdog report can count several events, one for each module flag that is set.
 
 Fault injection points

@@ -270,7 +270,7 @@ Open cases of the specification
 -------------------------------
 
 The cases that the specification first left open are settled in its Details section, and the model follows them.
-Where the specification leaves a cycle within a crossing free (when a drop reaches its counter), the model refuses any read of that counter inside the window, so no case depends on it.
+The model does not follow the cycles in which truncations reach ``TRUNC`` (see Truncation in the specification). It refuses any read of that counter inside the crossing where a count may land, so no case checks those cycles.
 
 A relock flush counts every record that has not fully reached the lanes.
 The words allocated for the crossing that the relock removes never appear, so the records they belong to are counted as well, the ones that this allocation would have finished included.
