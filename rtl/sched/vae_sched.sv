@@ -290,8 +290,10 @@ module vae_sched
       end
     end
 
+    // A relock skips the commit that would drop a record at its deadline, so in the flush cycle
+    // the head can be one crossing older than the bound. The flush empties the queue.
     a_queue_age :
-    assert property (@(posedge i_clk) !i_rst_n || (&aged));
+    assert property (@(posedge i_clk) !i_rst_n || i_flush || (&aged));
 
     a_queue_order :
     assert property (@(posedge i_clk) !i_rst_n || (&ordered));
