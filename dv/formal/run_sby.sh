@@ -23,6 +23,12 @@ if grep -q 'FV_SMALL_PKG' "$name.sby"; then
   "$here/small_pkg.sh" "$FV_SMALL_PKG"
 fi
 
+# DEEP RUN
+# FORMAL_TASK=deep replaces the task list of a file that has a deep task.
+if [ "${FORMAL_TASK:-}" = deep ] && awk '/^\[/ { tasks = $0 == "[tasks]" } tasks && $0 == "deep" { found = 1 } END { exit !found }' "$name.sby"; then
+  set -- deep
+fi
+
 # TASKS
 # A task passes only when sby exits with 0 and writes PASS to its status file. The old folder
 # is removed first, because sby can stop before it clears the folder and leave a stale PASS.

@@ -700,6 +700,13 @@ def scrub_visit(bank, word, t):
     return t + (origin - t) % period
 
 
+def scrub_writeback(bank, word, t):
+    """First cycle at or after t in which the scrubber writes the word back, in a case without a reset."""
+    first = -vm.RESET_LEAD + vm.SCRUB_STEP * (bank * vm.BANK_WORDS + word) + 2
+    period = vm.SCRUB_STEP * vm.SCRUB_VISITS
+    return t + (first - t) % period
+
+
 def case_double_bit(s):
     topn = {m: mode_word(2, count=4) for m in range(3)}
     x = configure(s, 0, modes=topn, weights=showers.load_weights())
@@ -771,6 +778,53 @@ def case_scrub_double(s):
     s.read(COUNTER["WERR_UNCORR"])
     s.irq(again + 1)
     s.command("Q", again + 12)
+
+
+def case_scrub_fix_clear(s):
+    x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
+    s.at(x + 2, 1)
+    s.read(COUNTER["SCRUB_FIX"])
+
+    # CLEAR AROUND A WRITEBACK
+    # One flipped word of the shadow bank per round, with the CTRL.CLEAR
+    # access cycle one before, at and one after the writeback that fixes it.
+    leads = (-1, 0, 1)
+    rounds = []
+    t = CYCLES * (x + 4) + 4
+    for lead in leads:
+        word = min(range(vm.BANK_WORDS), key=lambda w: scrub_writeback(0, w, t + 4 * CYCLES))
+        writeback = scrub_writeback(0, word, t + 4 * CYCLES)
+        if not scrub_clear(0, word, t, 16):
+            raise ValueError("flip of bank 0 word %d meets a scrub visit" % word)
+        s.command("V", t // CYCLES, t % CYCLES, 0, word, 11)
+        setup = writeback + lead - 1
+        if s.cursor > setup:
+            raise ValueError("CTRL.CLEAR set up in cycle %d meets earlier APB traffic" % setup)
+        s.cursor = setup
+        clear = s.write(CTRL, 1 << 8)
+        s.cursor = writeback + 4
+        rounds.append((clear, setup, s.read(COUNTER["SCRUB_FIX"]), int(lead < 0)))
+        t = writeback + 4 * CYCLES
+
+    # The next pass finds every word fixed and counts nothing.
+    again = scrub_writeback(0, word, writeback + 1) // CYCLES + 3
+    s.at(again, 2)
+    s.read(COUNTER["SCRUB_FIX"])
+    s.read(COUNTER["WERR_CORR"])
+    s.stream(x - 5, again + 2, range(s.n_modules), batch_source(s, 64))
+    s.command("Q", again + 6)
+
+    def check(model, expect):
+        ends = apb_ends(expect)
+        for clear, setup, read, wanted in rounds:
+            if ends[clear] != setup + 1:
+                raise ValueError("CTRL.CLEAR %d completes in cycle %d, not %d" % (clear, ends[clear], setup + 1))
+            if apb_result(expect, read) != wanted:
+                raise ValueError("SCRUB_FIX reads %d after CTRL.CLEAR %d, not %d" % (
+                    apb_result(expect, read), clear, wanted))
+        return "%d clears around a scrub writeback, SCRUB_FIX %s" % (
+            len(rounds), [wanted for _, _, _, wanted in rounds])
+    s.require(check)
 
 
 def case_fixed_latency_100k(s):
@@ -1082,6 +1136,16 @@ def apb_result(expect, index):
         if fields[0] == "A" and int(fields[1]) == index:
             return int(fields[2], 16)
     raise ValueError("no expectation for APB operation %d" % index)
+
+
+def apb_ends(expect):
+    """Completion cycle of every APB operation, from the E lines."""
+    ends = {}
+    for line in expect:
+        fields = line.split()
+        if fields[0] == "E":
+            ends[int(fields[1])] = CYCLES * int(fields[2]) + int(fields[3])
+    return ends
 
 
 # REVIEW CASES
@@ -1616,6 +1680,7 @@ class StallRounds:
         a = setup + 1
         self.swaps.append(swap_cmd_at(self.s, setup, bits))
         self.refused.append(refused)
+        self.s.refusing |= refused
         x, h = swap_marks(a, first)
         for reference, offset, kind in probes:
             start = {"a": a, "x": x, "h": h}[reference] + offset
@@ -1637,11 +1702,7 @@ class StallRounds:
             accepted = [index for index in errors if not model.apb_ops[index]["err"]]
             if accepted:
                 raise ValueError("shadow writes %s return no PSLVERR" % accepted)
-            ends = {}
-            for line in expect:
-                fields = line.split()
-                if fields[0] == "E":
-                    ends[int(fields[1])] = CYCLES * int(fields[2]) + int(fields[3])
+            ends = apb_ends(expect)
             stalled = 0
             for index, setup, wanted, kind in plan:
                 op = model.apb_ops[index]
@@ -1934,7 +1995,6 @@ REFUSED_LEADS = ((1, -3), (4, -2), (6, -1), (8, 0), (2, 1))
 
 def case_stall_refused_bank(s):
     x = configure(s, 0, modes=encoder_modes(s), weights=showers.load_weights())
-    s.refusing = True
 
     # An L of 5 fails check 7, so every swap below is refused.
     s.at(x + 8, 1)
@@ -2483,26 +2543,19 @@ def place_ops(plan):
 
 def require_prompt_ops(plan, expect):
     """Every pinned operation must complete in the cycle after its setup, or the reads miss their cycles."""
-    done = {}
-    for line in expect:
-        fields = line.split()
-        if fields[0] == "E":
-            done[int(fields[1])] = CYCLES * int(fields[2]) + int(fields[3])
+    done = apb_ends(expect)
     late = [(index, cycle) for index, cycle in plan.setups if done[index] != cycle + 1]
     if late:
         raise ValueError("APB operations not completing in the cycle after their setup: %s" % late[:4])
 
 
-class CyclePlan:
-    """APB operations pinned to exact cycles, link frames by crossing and the changes that the reads straddle."""
+class PinnedPlan:
+    """APB operations pinned to exact cycles and the DELAY of every module by DUT crossing."""
 
     def __init__(self, s):
         self.s = s
         self.ops = []  # (setup cycle, write, addr, data, tag)
-        self.frames = {}  # (crossing the frame belongs to, module) to good, none, wrong or bad
-        self.delays = [(-10, [0, 0, 0])]
-        self.changes = []  # (name, module, affected kinds, {(kind, side): tag})
-        self.edges = []  # (name, module, {register: (tag, wanted value, mask)})
+        self.delays = [(0, [0, 0, 0])]  # (first DUT crossing, DELAY per module)
 
     def read(self, cycle, addr, tag=None):
         self.ops.append((cycle, False, addr, 0, tag))
@@ -2510,8 +2563,34 @@ class CyclePlan:
     def write(self, cycle, addr, data):
         self.ops.append((cycle, True, addr, data, None))
 
-    def delay(self, m, c):
-        return [delays for x, delays in self.delays if x <= c][-1][m]
+    def delay(self, m, n):
+        return [delays for first, delays in self.delays if first <= n][-1][m]
+
+    @staticmethod
+    def register(kind, m):
+        if kind == "STATUS":
+            return STATUS
+        if kind == "IRQ":
+            return IRQ_STATUS
+        return page(m, MODULE_COUNTER[kind])
+
+    def frame_readers(self, crossings):
+        """(b, m, n) for every frame of crossing b on module m that at most one crossing n reads."""
+        for b in crossings:
+            for m in range(self.s.n_modules):
+                readers = [n for n in range(b + 1, b + 8) if n - 1 - self.delay(m, n) == b]
+                if len(readers) <= 1:
+                    yield b, m, readers[0] if readers else b + 1
+
+
+class CyclePlan(PinnedPlan):
+    """Link frames by crossing and the changes that the pinned reads straddle."""
+
+    def __init__(self, s):
+        super().__init__(s)
+        self.frames = {}  # (crossing the frame belongs to, module) to good, none, wrong or bad
+        self.changes = []  # (name, module, affected kinds, {(kind, side): tag})
+        self.edges = []  # (name, module, {register: (tag, wanted value, mask)})
 
     def link_end(self, b, m):
         return CYCLES * b + FRAME_START[m] + 5
@@ -2526,14 +2605,8 @@ class CyclePlan:
         cycle = seen - 1 + side
         if kind == "STATUS" and side == 0 and status_before is not None:
             cycle = status_before
-        if kind == "STATUS":
-            addr = STATUS
-        elif kind == "IRQ":
-            addr = IRQ_STATUS
-        else:
-            addr = page(m, MODULE_COUNTER[kind])
         tag = (name, m, kind, side)
-        self.read(cycle, addr, tag)
+        self.read(cycle, self.register(kind, m), tag)
         if side == 0:
             self.changes.append((name, m, affected))
 
@@ -2596,9 +2669,8 @@ class CyclePlan:
         reads = {}
         cycle = CYCLES * (r + length - 1) + 2
         for name, (value, mask) in wanted.items():
-            addr = IRQ_STATUS if name == "IRQ" else page(m, MODULE_COUNTER[name])
             tag = ("edge", event, m, clear, name)
-            self.read(cycle, addr, tag)
+            self.read(cycle, self.register(name, m), tag)
             reads[name] = (tag, value, mask)
             cycle += 2
         self.edges.append(("%s %s on module %d" % ("CTRL.CLEAR" if clear else "W1C", event, m), reads))
@@ -2611,7 +2683,7 @@ class CyclePlan:
             self.write(cycle, addr, data)
             cycle += 2
         self.write(cycle, SWAP_CMD, 1)
-        x = k + 1 if cycle % CYCLES <= 5 else k + 2
+        x = swap_marks(cycle + 1)[0] // CYCLES
         if delays is not None:
             self.delays.append((x, delays))
         return x
@@ -2620,17 +2692,15 @@ class CyclePlan:
     def emit(self, first, last):
         s = self.s
         codes = [0x2A] * 48
-        for b in range(first, last):
-            for m in range(s.n_modules):
-                pattern = self.frames.get((b, m), "good")
-                readers = {s.bx(b + 1 + d) for d in range(7) if self.delay(m, b + 1 + d) == d}
-                if pattern == "none" or len(readers) > 1:
-                    continue
-                bx = readers.pop() if readers else s.bx(b + 1)
-                if pattern == "wrong":
-                    bx = (bx + 5) % (vm.BX_MAX + 1)
-                k, p = divmod(CYCLES * b + FRAME_START[m], CYCLES)
-                s.frame(k, p, m, codes, bx=bx, crc_flip=BAD_FLIP if pattern == "bad" else 0)
+        for b, m, n in self.frame_readers(range(first, last)):
+            pattern = self.frames.get((b, m), "good")
+            if pattern == "none":
+                continue
+            bx = s.bx(n)
+            if pattern == "wrong":
+                bx = (bx + 5) % (vm.BX_MAX + 1)
+            k, p = divmod(CYCLES * b + FRAME_START[m], CYCLES)
+            s.frame(k, p, m, codes, bx=bx, crc_flip=BAD_FLIP if pattern == "bad" else 0)
 
         place_ops(self)
 
@@ -2724,16 +2794,14 @@ def cut_reads(n_modules):
     return rounds
 
 
-class CutPlan:
-    """DUT boundaries, strobe pins, frames and APB operations of a case whose relocks cut BX checks."""
+class CutPlan(PinnedPlan):
+    """DUT boundaries, strobe pins and frames of a case whose relocks cut BX checks."""
 
     def __init__(self, s):
-        self.s = s
+        super().__init__(s)
         self.segments = [(0, 0)]  # (boundary cycle, DUT crossing) where each stretch of the grid starts
         self.relocks = []
-        self.delays = [(0, 0)]  # (first DUT crossing, DELAY of module 1)
         self.wrong = set()  # DUT crossings that read a frame with a wrong BX
-        self.ops = []  # (setup cycle, write, addr, data, tag)
         self.rounds = []
 
     def boundary(self, n):
@@ -2744,15 +2812,12 @@ class CutPlan:
         cycle, first = [segment for segment in self.segments if segment[0] <= t][-1]
         return first + (t - cycle) // CYCLES
 
-    def delay(self, m, n):
-        return [delay for first, delay in self.delays if first <= n][-1] if m == 1 else 0
-
     def swap(self, t, writes):
         """Shadow writes and SWAP_CMD from setup cycle t; returns X."""
         for addr, data in writes:
-            self.ops.append((t, True, addr, data, None))
+            self.write(t, addr, data)
             t += 2
-        self.ops.append((t, True, SWAP_CMD, 1, None))
+        self.write(t, SWAP_CMD, 1)
         access = t + 1
         return self.crossing_at(access + 3 + CYCLES - 1)
 
@@ -2760,15 +2825,14 @@ class CutPlan:
         """Relock boundary F = P + offset, with P the boundary of DUT crossing c, and reads around it."""
         start = self.boundary(c)
         relock = start + offset
-        self.ops.append((self.boundary(c - 3) + 1, True, IRQ_STATUS, FULL, None))
+        self.write(self.boundary(c - 3) + 1, IRQ_STATUS, FULL)
         self.wrong.add(c)
         if limit == 2:
             self.wrong.add(c - 1)
         tags = []
         for shift, kind, m in reads:
-            addr = STATUS if kind == "STATUS" else IRQ_STATUS if kind == "IRQ" else page(m, MODULE_COUNTER[kind])
             tag = (len(self.rounds), shift, kind, m)
-            self.ops.append((relock + shift, False, addr, 0, tag))
+            self.read(relock + shift, self.register(kind, m), tag)
             tags.append(tag)
         self.segments.append((relock, c + 1))
         self.relocks.append(relock)
@@ -2797,18 +2861,11 @@ class CutPlan:
         # A frame of module 1 that two delays would read is left out, and so
         # are frames in the short crossings cut by a relock.
         codes = [0x2A] * 48
-        for b in range(last - 1):
-            start = self.boundary(b)
-            if self.boundary(b + 1) - start != CYCLES:
-                continue
-            for m in range(s.n_modules):
-                readers = [n for n in range(b + 1, b + 8) if n - 1 - self.delay(m, n) == b]
-                if len(readers) > 1:
-                    continue
-                n = readers[0] if readers else b + 1
-                bx = (n + (5 if n in self.wrong else 0)) % (vm.BX_MAX + 1)
-                k, p = divmod(start + 2, CYCLES)
-                s.frame(k, p, m, codes, bx=bx)
+        full = [b for b in range(last - 1) if self.boundary(b + 1) - self.boundary(b) == CYCLES]
+        for b, m, n in self.frame_readers(full):
+            bx = (n + (5 if n in self.wrong else 0)) % (vm.BX_MAX + 1)
+            k, p = divmod(self.boundary(b) + 2, CYCLES)
+            s.frame(k, p, m, codes, bx=bx)
 
         place_ops(self)
 
@@ -2873,7 +2930,7 @@ def case_relock_check_cut(s):
             writes.append((page(1, 0x00), mode_word(1, delay=block_delay)))
         link, delay = limit, block_delay
         x = plan.swap(plan.boundary(c) + 1, writes)
-        plan.delays.append((x, delay))
+        plan.delays.append((x, [0, delay, 0]))
         c = x + 6
         for offset in range(1, CYCLES):
             for reads in rounds:
@@ -2928,6 +2985,7 @@ CASES = {
     "tmr_upsets": (3, 7, 36, case_tmr_upsets),
     "double_bit": (3, 7, 37, case_double_bit),
     "scrub_double": (3, 7, 44, case_scrub_double),
+    "scrub_fix_clear": (3, 7, 87, case_scrub_fix_clear),
     "fixed_latency_100k": (3, 7, 38, case_fixed_latency_100k),
     "strobe_errors": (3, 7, 39, case_strobe_errors),
     "first_strobe": (3, 7, 45, case_first_strobe),

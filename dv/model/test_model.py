@@ -230,7 +230,7 @@ def test_werr_corr_counts_at_its_cycle():
 def test_realign_drops_the_link_word_of_its_access_cycle():
     # Frames on module 0 fill phases 1 to 6. The realign write set up in phase 0 of crossing 10 meets the
     # sync word of frame 10, so frames 11 to 13 relock and the module is still searching after frame 12.
-    frames = [("F", k, 1, 0, 0, vm.build_frame(k + 1, [k % 128] * 48)) for k in range(16)]
+    frames = locked_frames(0, 0, 16)
     reads = [("R", 12, 7, 0x014), ("R", 13, 7, 0x014)]
     commands = frames + [("W", 10, 0, 0x008, 1)] + reads + [("Q", 16)]
     assert [value & 1 for value in status_reads(vm.Model(3, 7), commands)[1:]] == [0, 1]
@@ -498,8 +498,8 @@ def test_fixed_discards_count_at_the_weight_error_cycle():
 
     # A relock boundary F in cycle 214 drops the counts of 214 and later, and one in 215 keeps 214.
     totals = []
-    for pin in (6, 7):
-        strobes = [("S", k, pin) for k in (21, 22, 23)] + [("N", k) for k in (22, 23, 24)]
+    for relock in (214, 215):
+        strobes = relock_strobes(23 * vm.CYCLES, relock - 23 * vm.CYCLES, 25)
         model = vm.Model(3, 7)
         model.run(swap + strobes + [at(260, "R", 0x0A0), ("Q", 32)])
         totals.append(model.apb_ops[2]["rdata"])
@@ -517,6 +517,19 @@ def test_scrub_pass_counts_three_cycles_after_the_visit():
             model.run(strobes + [at(setup, "R", 0x090), ("Q", 150)])
             values.append(model.apb_ops[0]["rdata"])
         assert values == [0, 1], (first_strobe, values)
+
+
+def test_clear_in_the_writeback_cycle_loses_the_scrub_fix():
+    # Word 150 of bank 0 is visited in cycle T + 600 = 591 and written back in 593, where SCRUB_FIX counts.
+    # A CTRL.CLEAR with its access cycle in 592 keeps the count, one in 593 or 594 loses it. The word is
+    # fixed in every case, so the next pass from cycle 1895 finds nothing to count.
+    flip = ("V", 1, 8, 0, 150, 5)
+    for access, fixed in ((592, 1), (593, 0), (594, 0)):
+        model = vm.Model(3, 7)
+        commands = [flip, at(access - 1, "W", 0x008, 0x100), at(600, "R", 0x08C), at(1950, "R", 0x08C)]
+        model.run(commands + [("Q", 220)])
+        assert [op["rdata"] for op in model.apb_ops[1:]] == [fixed, fixed], (access, model.apb_ops)
+        assert model.flips[0][150] == 0
 
 
 def test_small_case_runs():

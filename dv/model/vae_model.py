@@ -509,10 +509,15 @@ class Model:
         self.apb_bank_write = {}
         self.loose = []
         self.clear_cycle = None
+        self.event_cycle = None  # cycle of the bank event being run, None outside bank_until
         self.realign_cycle = {}
 
     # COUNTERS AND IRQ
     def count(self, name, module=None):
+        # A count in the cycle of a CTRL.CLEAR write is lost with the clear.
+        cycle = self.now if self.event_cycle is None else self.event_cycle
+        if cycle == self.clear_cycle:
+            return
         if module is None:
             self.counters[name] = min(0xFFFF, self.counters[name] + 1)
         else:
@@ -610,7 +615,14 @@ class Model:
 
         # BX checks not yet run in this cycle are cut with their counts, while
         # a count that lands here from a check in the cycle before stays.
-        self.bank_events = [event for event in self.bank_events if event[3][0] not in ("discard", "check")]
+        # Encoder records started before this cycle whose count cycle is later
+        # are dropped without a count.
+        now = self.now
+        dropped = {id(action[1]) for _, _, _, action in self.bank_events
+                   if action[0] == "count" and action[1]["start"] < now
+                   and action[1]["start"] + 3 * action[1]["module"] + COUNT_CYCLE > now}
+        self.bank_events = [event for event in self.bank_events if event[3][0] not in ("discard", "check")
+                            and (event[3][0] not in ("read", "finish", "count") or id(event[3][1]) not in dropped)]
         heapq.heapify(self.bank_events)
 
         # The words allocated for this crossing never reach the lanes, so
@@ -727,15 +739,6 @@ class Model:
         elif record["single"]:
             self.count("WERR_CORR")
 
-    def drop_records(self, cycle):
-        """A flush in this cycle discards the records whose count cycle is later, without counting them."""
-        dropped = {id(action[1]) for _, _, _, action in self.bank_events
-                   if action[0] == "count" and action[1]["start"] < cycle
-                   and action[1]["start"] + 3 * action[1]["module"] + COUNT_CYCLE > cycle}
-        self.bank_events = [event for event in self.bank_events
-                            if event[3][0] not in ("read", "finish", "count") or id(event[3][1]) not in dropped]
-        heapq.heapify(self.bank_events)
-
     def bank_until(self, limit, last_order=WRITEBACK):
         """Run encoder reads, scrub steps, link status changes and counts in time order up to cycle limit."""
         events = self.bank_events
@@ -749,18 +752,16 @@ class Model:
                 self.scrub_next += SCRUB_STEP
                 continue
             if not events or (events[0][0], events[0][1]) > (limit, last_order):
+                self.event_cycle = None
                 return
             cycle, _, _, action = heapq.heappop(events)
             kind = action[0]
+            self.event_cycle = cycle
 
-            # A count in the cycle of a CTRL.CLEAR write is lost with the clear,
-            # while the interrupt bit of a link count is still raised.
-            if cycle == self.clear_cycle and kind in ("count", "pass", "discard"):
-                continue
+            # The interrupt bit of a link event is raised even when a clear takes its count.
             if kind == "link":
                 _, name, m, irq_bit = action
-                if cycle != self.clear_cycle:
-                    self.count(name, m)
+                self.count(name, m)
                 if irq_bit is not None:
                     self.raise_irq(1 << (irq_bit + m))
                 continue
@@ -831,19 +832,17 @@ class Model:
     def run_check(self, cycle, m, masked, match, mismatch, limit):
         """BX check of module m in cycle P + 3m; its counts land in the cycle after."""
         module = self.modules[m]
-        rise = False
+        module.masked_last = masked
         if mismatch:
             module.mismatch_run += 1
             rise = module.mismatch_run >= limit and not module.misaligned
             module.misaligned |= rise
+            self.bank_event(cycle + 1, FINISH, ("link", "BX_MISMATCH", m, 20 if rise else None))
         elif match:
             module.mismatch_run = 0
             module.misaligned = False
         else:
             module.mismatch_run = 0
-        module.masked_last = masked
-        if mismatch:
-            self.bank_event(cycle + 1, FINISH, ("link", "BX_MISMATCH", m, 20 if rise else None))
 
     def write_record(self, c):
         self.written = {}
@@ -1337,7 +1336,6 @@ class Model:
         self.in_reset = False
         self.scrub_next = -RESET_LEAD
         self.boundaries = []
-        self.irq_level = 0
         sum_requests = {}
         for entry in self.sums:
             sum_requests[max(entry[0])] = entry
@@ -1384,7 +1382,7 @@ class Model:
         # HELD IN RESET
         if reset and after_reset:
             if irq_check is not None:
-                self.irq_checks[irq_check] = self.irq_level
+                self.irq_checks[irq_check] = 0
             self.apb_cycle(t, False, True)
             if t >= 0 and t % CYCLES == 0:
                 self.boundaries.append((t, "stopped", None))
@@ -1413,7 +1411,6 @@ class Model:
         event = self.timer_cycle(t, strobe)
         if event == "relock":
             self.flush()
-            self.drop_records(t)
         if event:
             self.boundary(t)
         elif not self.running:
@@ -1433,7 +1430,6 @@ class Model:
             elif kind == "U":
                 self.upsets += 1
                 self.raise_irq(IRQ_SEU)
-        self.irq_level = int(bool(self.irq_status & self.irq_enable))
         if self.apb_next and self.apb_next - 1 in sum_requests and sum_requests[self.apb_next - 1][1] is None:
             sum_requests[self.apb_next - 1][1] = min(self.upsets, 4 * 0xFFFF)
 
@@ -1444,7 +1440,6 @@ class Model:
             self.reset_state()
             self.upsets = 0
             self.in_reset = True
-            self.irq_level = 0
 
             # An access still stalled at this edge is dropped and then
             # completes like one set up in reset.

@@ -1,4 +1,4 @@
 #!/usr/bin/env bash
 set -euo pipefail
-cd "$(dirname "$0")"
-exec ../run_sby.sh sched_guarantee.sby prove cover
+here="$(dirname "$0")"
+exec "$here/../run_sby.sh" "$here/sched_guarantee.sby" prove cover

@@ -1,8 +1,4 @@
 #!/usr/bin/env bash
 set -euo pipefail
-cd "$(dirname "$0")"
-
-if [ "${FORMAL_TASK:-}" = deep ]; then
-  exec ../run_sby.sh sched_region.sby deep
-fi
-exec ../run_sby.sh sched_region.sby small single bmc
+here="$(dirname "$0")"
+exec "$here/../run_sby.sh" "$here/sched_region.sby" small single bmc

@@ -1,4 +1,4 @@
 #!/usr/bin/env bash
 set -euo pipefail
-cd "$(dirname "$0")"
-exec ../run_sby.sh sched_scan.sby full small
+here="$(dirname "$0")"
+exec "$here/../run_sby.sh" "$here/sched_scan.sby" full small
