@@ -228,6 +228,10 @@ These cases check the timing rules directly:
      - reads of ``STATUS``, ``IRQ_STATUS`` and the ``BX_MISMATCH``, ``CRC_ERR`` and ``LOCK_LOSS`` counters in the cycle before and the first cycle of 375 changes on every module, with ``DELAY`` 0 and 2: BX mismatches with ``MISMATCH_COUNT`` 1 and 0, a good frame after them, a crossing without a frame, a CRC error, a lock loss, a realign, and a ``CTRL.CLEAR`` and a write-1-to-clear in the count cycle
    * - ``relock_check_cut``
      - 320 relocks whose boundary F falls in each cycle from P + 1 to P + 8 of a crossing in which every module carries a wrong BX, with ``MISMATCH_COUNT`` 1, and 2 after a mismatching crossing before, and ``DELAY`` 0 and 2 on module 1, with ``STATUS``, ``IRQ_STATUS`` and ``BX_MISMATCH`` read on both sides of F and of F + 3m + 1
+   * - ``relock_deadline_l16``
+     - two flooding threshold modules and a top-N module at L 16 and then L 6, with 17 relocks whose boundary falls in each phase of the crossing before an allocation that drops a record at its deadline, so that the flush counts the record instead
+   * - ``scrub_fix_clear``
+     - ``CTRL.CLEAR`` with its access cycle one cycle before, in and one cycle after the scrub writeback of a single-bit error, with ``SCRUB_FIX`` read after each clear and after the next pass
    * - ``reset_stalled_access``
      - shadow writes stalled by a pending swap and shadow-bank writes stalled by the bank hold, each held through a reset into the cycles after it, and reads held through a reset after a read of a register that is not zero
    * - ``stall_pslverr_shadow``, ``stall_pslverr_shadow_m2``

@@ -2956,6 +2956,127 @@ def case_relock_check_cut(s):
     s.require(check)
 
 
+# RELOCK AT A DEADLINE DROP
+DEADLINE_PHASES = ((16, (1, 2, 3, 4, 5, 6, 7, 1, 8)), (6, (1, 2, 6, 3, 7, 4, 5, 8)))
+DEADLINE_SETTLE = {16: 30, 6: 16}  # crossings after a flush until queued records reach their deadlines again
+DEADLINE_PATTERNS = (row_pattern((4, 2, 2)), row_pattern((3, 3, 0)), row_pattern((5, 1, 2)), row_pattern((2, 2, 2)))
+
+
+class DeadlineProbe(vm.Model):
+    """Reference model that logs the records each allocation drops at their deadline, and every flush."""
+
+    def __init__(self, n_modules, n_lanes):
+        super().__init__(n_modules, n_lanes)
+        self.deadline_drops = {}
+        self.flush_log = []
+
+    def allocate(self, d):
+        dropped = [(m, record.bx) for m, module in enumerate(self.modules) for record in module.queue
+                   if not record.gone() and record.deadline < d]
+        self.deadline_drops[d] = (self.now, dropped)
+        super().allocate(d)
+
+    def flush(self):
+        self.flush_log.append((self.now, self.crossing))
+        super().flush()
+
+
+def deadline_stimulus(s, moves, swap_at, end):
+    """Modules 0 and 1 flood at L = 16, and the swap in crossing swap_at sets L = 6 for the later moves."""
+    modes = {0: mode_word(3, threshold=THRESHOLD), 1: mode_word(3, threshold=THRESHOLD), 2: mode_word(2, count=4)}
+    quotas = {0: quota_word(2, 3, 1), 1: quota_word(2, 3, 1)}
+    x = configure(s, 0, modes=modes, quotas=quotas, latency=16, bank=False)
+    reads = []
+    for k, _ in moves:
+        if swap_at is not None and k > swap_at and s.cursor < CYCLES * swap_at:
+            configure(s, swap_at, bank=False, latency=6)
+        s.at(k + 4, 2)
+        reads.append([s.read(page(m, MODULE_COUNTER["TRUNC"])) for m in (0, 1)])
+    if swap_at is not None and s.cursor < CYCLES * swap_at:
+        configure(s, swap_at, bank=False, latency=6)
+    if moves:
+        relock_for_good(s, moves, end)
+    pattern = threshold_source(s, DEADLINE_PATTERNS)
+    source = batch_source(s, 64)
+    s.stream(x - 5, end - 6, range(3), lambda k, m: source(k, m) if m == 2 else pattern(k, m))
+    return reads
+
+
+def deadline_move(probe, earliest, phase):
+    """The strobe move whose relock boundary falls in the given phase of the first crossing from earliest on
+    whose following allocation drops a record at its deadline."""
+    for d in sorted(probe.deadline_drops):
+        start, dropped = probe.deadline_drops[d]
+        if start < CYCLES * (earliest + 2) or not dropped:
+            continue
+        k, pin = divmod(start + phase - 1, CYCLES)
+        if pin > 5:
+            raise ValueError("strobe pin phase %d would move the frames out of their crossings" % pin)
+        return k - 2, pin
+    raise ValueError("no deadline drop from crossing %d on" % earliest)
+
+
+def case_relock_deadline_l16(s):
+    # Each relock is placed from a model run of the stimulus so far. The two
+    # wrong strobes before it change nothing but the strobe error count, so
+    # the allocations up to its boundary stay as that run found them.
+    moves, swap_at, earliest = [], None, 40
+    for latency, phases in DEADLINE_PHASES:
+        if latency == 6:
+            swap_at = moves[-1][0] + 8
+            earliest = swap_at + 8 + DEADLINE_SETTLE[6]
+        for phase in phases:
+            trial = Scenario(s.n_modules, s.n_lanes, 0)
+            trial.rng.bit_generator.state = s.rng.bit_generator.state
+            end = earliest + 30
+            deadline_stimulus(trial, moves, swap_at, end)
+            trial.command("Q", max(end, trial.cursor // CYCLES + 3))
+            probe = DeadlineProbe(s.n_modules, s.n_lanes)
+            probe.run(trial.commands)
+            moves.append(deadline_move(probe, earliest, phase))
+            earliest = moves[-1][0] + 2 + DEADLINE_SETTLE[latency]
+
+    end = moves[-1][0] + 10
+    reads = deadline_stimulus(s, moves, swap_at, end)
+    s.at(end - 3, 2)
+    s.read(COUNTER["STROBE_ERR"])
+    require_bx_match(s)
+    s.command("Q", end)
+    wanted = [phase for _, phases in DEADLINE_PHASES for phase in phases]
+
+    # BX equals the crossing number here, so a record dropped at deadline
+    # c - 1 in the allocation of crossing c gives its L as c - 5 - BX.
+    def check(model, expect):
+        probe = DeadlineProbe(s.n_modules, s.n_lanes)
+        probe.flooding = s.flooding
+        if probe.run(s.commands) != expect:
+            raise ValueError("the logging model does not give the same expectation")
+        sent = {(record[1], record[2]) for record in expected_records(expect)}
+        phases, latencies, drops = [], [], 0
+        for cycle, crossing in probe.flush_log:
+            start, dropped = probe.deadline_drops[crossing]
+            if not dropped:
+                raise ValueError("the relock at cycle %d cuts an allocation without deadline drops" % cycle)
+            if sent & set(dropped):
+                raise ValueError("a record dropped at its deadline has a T line: %s" % sorted(sent & set(dropped)))
+            phases.append(cycle - start)
+            latencies.append(sorted({crossing - 5 - bx for _, bx in dropped}))
+            drops += len(dropped)
+        if phases != wanted:
+            raise ValueError("relock boundary phases %s, not %s" % (phases, wanted))
+        if latencies != [[latency] for latency, phases in DEADLINE_PHASES for _ in phases]:
+            raise ValueError("latencies of the records dropped in the cut allocations: %s" % latencies)
+        totals = [[apb_result(expect, index) for index in row] for row in reads]
+        steps = [[now - before for now, before in zip(row, [0, 0] if i == 0 else totals[i - 1])]
+                 for i, row in enumerate(totals)]
+        if any(step < 1 for row in steps for step in row):
+            raise ValueError("a relock adds no truncation: %s" % steps)
+        return "%d of %d relocks cut an allocation that drops records at their deadline (%d records), " \
+               "boundary phases %s, truncations per relock %s" % (len(phases), len(probe.flush_log), drops, phases,
+                                                                 steps)
+    s.require(check)
+
+
 CASES = {
     "enc_showers": (3, 7, 11, case_enc_showers),
     "enc_latency_6": (3, 7, 12, latency_case(6)),
@@ -3022,6 +3143,7 @@ CASES = {
     "drr_cap_clip": (3, 7, 84, case_drr_cap_clip),
     "status_bit_cycles": (3, 7, 85, case_status_bit_cycles),
     "relock_check_cut": (3, 7, 86, case_relock_check_cut),
+    "relock_deadline_l16": (3, 7, 88, case_relock_deadline_l16),
 }
 for _modules in range(1, 4):
     for _lanes in range(4, 9):
