@@ -129,7 +129,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | units laid out and passing | all seven | timer with health, input and select whole, dense by its latent-column slice, sched by two of its four slices (sched_ring, sched_format), cfg by its three logic slices (cfg_apb, cfg_settings, cfg_swap); conv, the slices sched_tbuf and sched_alloc and the weight-bank slices cfg_wbank_group and cfg_wbank_set not yet, cfg_wbank_dense missed twice (`feature:pnr`) | `make pnr` |
 | proofs | all pass, depth stated | 7 pass: tmr_voter, bank_swap, sched_slots, sched_guarantee and sched_scan complete by k-induction; sched_region and sched_words complete with four descriptor slots and bounded at 27 and 36 cycles with sixteen (see doc/formal.rst and `weakness:bounded-proofs`); `make formal-deep` to 90 cycles did not finish | `make formal` |
 
-The `make synth` rows come from a run with the eight units kept as hierarchy on commit 9fee9e6 (705,002 cells, 94,072 flops, 96,249 um2, 1 h 07 min for the whole target on the shared machine), whose RTL is the RTL of this landing.
+The `make synth` rows come from a run with the eight units kept as hierarchy on commit 9fee9e6 (705,002 cells, 94,072 flops, 96,249 um2, 1 h 07 min for the whole target on the shared machine). Since then the APB read-data register has gained a reset, and three assertions of select and one of sched are disabled in reset or in the flush cycle, which synthesis does not read. `make synth` on the newer RTL was started three times on 2026-12-21 and stopped each time in synthesis to free memory for the conv layout, so it has no result.
 Its worst setup paths now end in the allocator's DRR registers, because the allocator's scan and counts were rebuilt as trees. The run before it, on commit d0738cd, met setup by +4.0 ps on the path into the allocator scan (`weakness:timing-margin`).
 
 | unit | cells | area (um2) | flops | triplicated flops | worst setup slack at WC (ps) | worst hold slack at BC (ps) |
@@ -144,7 +144,7 @@ Its worst setup paths now end in the allocator's DRR registers, because the allo
 | u_health | 4,684 | 785.3 | 1,215 | 1,215 | +778.4 | +46.1 |
 | top level | 22 | 3.7 | 6 | 6 | +907.4 | +27.8 |
 
-The gate-level checks of `make pnr UNIT=gate` were last run on 2026-12-20 on the 738,891-cell netlist of the `make synth` run on commit d0738cd and on the 731,406-cell netlist of the run before it. They have not been run on the netlist of commit 9fee9e6, because the Icarus build of a full netlist takes about 8.5 GB and a layout was running. In Icarus both netlists leave reset from X with every control output known and the lanes at zero, and both pass the `topn` top-level case against the reference model with their flops started at 0 or 1 (about 23 minutes of simulation each). With the flops started at X the case fails on a BX bit that the three-valued simulation cannot resolve (`gate:case_topn_x` under Known issues).
+The gate-level checks of `make pnr UNIT=gate` were last run on 2026-12-20 on the 738,891-cell netlist of the `make synth` run on commit d0738cd and on the 731,406-cell netlist of the run before it. They have not been run on the netlist of commit 9fee9e6 or on later RTL, because the Icarus build of a full netlist takes about 8.5 GB and a layout was running each time. In Icarus both netlists leave reset from X with every control output known and the lanes at zero, and both pass the `topn` top-level case against the reference model with their flops started at 0 or 1 (about 23 minutes of simulation each). With the flops started at X the case fails on a BX bit that the three-valued simulation cannot resolve (`gate:case_topn_x` under Known issues).
 
 Sched, dense and cfg are too large to lay out whole on this machine, so the whole units will not be laid out, and each is covered by slices instead.
 Their cell and flop counts come from the synthesis step of `make pnr UNIT=name`, which synthesizes the slice alone and flat.
