@@ -124,9 +124,9 @@ Each figure was measured by the make target in its row on the default build (N_M
 | setup slack at 2778 ps, slow corner (WC) | >= 0 | +276.5 ps, 0 failing endpoints, worst from the strobe port register through the timer's phase multiplexer into the allocator's DRR registers in u_sched; +519.5 ps from the inputs | `make synth` |
 | hold slack at the fast corner (BC), before clock-tree synthesis | >= 0 | +16.7 ps | `make synth` |
 | triplicated registers that keep their three copies | all | 281 of 281 (11,740 flops per copy) | `make synth` |
-| worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 9 runs that finished (table under Layout); cfg_wbank_dense stopped twice in clock-tree synthesis with hold at -119.7 ps at best | `make pnr UNIT=name` |
-| unrouted nets and router DRC violations, each unit or slice laid out | 0 | 0 unrouted and 0 DRC in all 9 | `make pnr UNIT=name` |
-| units laid out and passing | all seven | timer with health, input and select whole, dense by its latent-column slice, sched by two of its four slices (sched_ring, sched_format), cfg by its three logic slices (cfg_apb, cfg_settings, cfg_swap); conv, the slices sched_tbuf and sched_alloc and the weight-bank slices cfg_wbank_group and cfg_wbank_set not yet, cfg_wbank_dense missed twice (`feature:pnr`) | `make pnr` |
+| worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 10 runs that finished (table under Layout); cfg_wbank_dense stopped twice in clock-tree synthesis with hold at -119.7 ps at best before its wrapper was changed | `make pnr UNIT=name` |
+| unrouted nets and router DRC violations, each unit or slice laid out | 0 | 0 unrouted and 0 DRC in all 10 | `make pnr UNIT=name` |
+| units laid out and passing | all seven | timer with health, input, conv and select whole, dense by its latent-column slice, sched by two of its four slices (sched_ring, sched_format), cfg by its three logic slices (cfg_apb, cfg_settings, cfg_swap); the slices sched_tbuf and sched_alloc and the weight-bank slices cfg_wbank_group, cfg_wbank_set and cfg_wbank_dense not yet (`feature:pnr`) | `make pnr` |
 | proofs | all pass, depth stated | 7 pass: tmr_voter, bank_swap, sched_slots, sched_guarantee and sched_scan complete by k-induction; sched_region and sched_words complete with four descriptor slots and bounded at 27 and 36 cycles with sixteen (see doc/formal.rst and `weakness:bounded-proofs`); `make formal-deep` to 90 cycles did not finish | `make formal` |
 
 The `make synth` rows come from a run with the eight units kept as hierarchy on commit 9fee9e6 (705,002 cells, 94,072 flops, 96,249 um2, 1 h 07 min for the whole target on the shared machine). Since then the APB read-data register has gained a reset, and three assertions of select and one of sched are disabled in reset or in the flush cycle, which synthesis does not read. `make synth` on the newer RTL was started three times on 2026-12-21 and stopped each time in synthesis to free memory for the conv layout, so it has no result.
@@ -168,7 +168,7 @@ sched_alloc meets setup with +623.3 ps at WC and hold with +13.7 ps at BC before
 
 ### Layout
 
-Each run below is one `make pnr UNIT=name`, last run on 2026-12-20, with slack at 2778 ps from the flow's final reports as printed by syn/pnr_report.py.
+Each run below is one `make pnr UNIT=name`, last run on 2026-12-21, with slack at 2778 ps from the flow's final reports as printed by syn/pnr_report.py.
 The reset is timed like any other input in every run.
 A unit laid out alone sees its inputs launched from an ideal clock edge while its own flops sit behind the clock tree, so the hold repair adds buffers on inputs that feed flops directly, and syn/pnr_hold.tcl lets it add up to 60% new buffers instead of the default 20%.
 
@@ -183,12 +183,15 @@ A unit laid out alone sees its inputs launched from an ideal clock edge while it
 | cfg_swap | vae_swap, N_MODULES 1, N_LANES 4 | 84fdda1 | 312 / 366 | 53.7 | 45.1% | +726.5 / +909.8 | +4.5 / +10.0 | 0 | 0 | 4 | 5 min | pass |
 | input | vae_input, N_MODULES 1 | 1ef9629 | 36,554 / 40,495 | 5,367.6 | 43.7% | +31.0 / +1,024.5 | +78.0 / +26.1 | 0 | 0 | 4,734 | 1 h 37 min, 12.1 GB peak | pass |
 | sched_ring | vae_ring, N_MODULES 1 | 1ef9629 | 33,750 / 36,972 | 5,307.5 | 43.6% | +24.3 / +506.4 | +109.9 / +43.4 | 0 | 0 | 924 | 1 h 51 min, 12.6 GB peak | pass |
+| conv | vae_conv | 1f1ec9e | 55,260 / 66,087 | 8,237.2 | 45.3% | +518.3 / +1,210.9 | +36.5 / +5.3 | 0 | 0 | 11,591 | 2 h 47 min with six threads, 18.5 GB peak in detailed routing | pass |
 
 The first cfg_apb run stopped in I/O placement because its 1,410 ports outnumbered the pin sites of a die at 40% utilization, so cfg_apb is laid out at 30%.
 The first dense_column run stopped in clock-tree synthesis, where the hold repair reached the default buffer limit with 1,025 endpoints still failing, and that led to syn/pnr_hold.tcl.
 cfg_wbank_dense stopped in clock-tree synthesis in both of its runs (commits eda8386 and 542ebc9), because its 1,872 codeword bits run from ports straight into flops. The hold repair reached its limit of 60% new buffers with 11,384 buffers and -119.7 ps left in the first run, and with 12,966 buffers and -121.8 ps in the second, where syn/vae_wbank_dense_slice.sv registers the codewords in front (`feature:pnr`).
 The select run was stopped twice in detailed routing, once at the end of a session and once by the kernel's out-of-memory killer while a synthesis and a gate-level simulation ran beside it, and its third start went on from global routing. It was laid out on a copy of commit 3a0e8d8 with the changes of that time, whose select logic, package and shared modules used by select are the same as on the current commit. Three select assertions have since been disabled in reset, which synthesis does not read.
 cfg_apb was laid out again on commit 814853e, because its read-data register now has a reset.
+conv was laid out on a copy of commit 1f1ec9e, whose conv RTL and shared modules are the same as on the current commit. Its hold repair added 11,591 buffers.
+The cfg_wbank_dense wrapper was changed after its two runs, and its runs since are described under `feature:pnr`.
 
 ## Known issues
 
