@@ -15,6 +15,7 @@ fi
 here="$(cd "$(dirname "$0")" && pwd)"
 build="${BUILD_DIR:-${TMPDIR:-/tmp}/vae_formal}/$name"
 mkdir -p "$build"
+build="$(cd "$build" && pwd)"
 cd "$(dirname "$sby_file")"
 
 # FOUR-SLOT PACKAGE
