@@ -9,7 +9,7 @@ Features not yet built
 
 - ``feature:pnr``: ``make pnr UNIT=name`` lays out one unit alone at WC and BC, because the full default design (705,002 cells in ``make synth``) is far past what this machine can place and route in one run. Each unit is its own top, at the smallest legal size where it scales with N_MODULES or N_LANES, and the timer and the health counters are laid out side by side through syn/vae_timer_health.sv. Ten runs have finished, and each meets every pass criterion (table under Layout in the README). They are the timer with health, input, conv and select whole, and the slices dense_column, sched_ring, sched_format, cfg_apb, cfg_settings and cfg_swap. The slices sched_tbuf, sched_alloc, cfg_wbank_group, cfg_wbank_set and cfg_wbank_dense have no layout result. One large layout runs at a time on this shared machine (input took 1 h 37 min with four threads and 12.1 GB), and three units are too large to lay out whole:
 
-  - cfg with the weight banks is 181,623 cells even at N_MODULES 1 and N_LANES 4 (synthesis step of ``make pnr UNIT=cfg``, before the weight banks were split), three times what this machine can route, so the whole unit will not be laid out. The APB slave, the swap controller and the settings of one module are covered by the slices cfg_apb, cfg_swap and cfg_settings, which pass, and the five global settings registers of vae_cfg are in no slice. The weight banks (vae_wbank, 124,739 cells with 17,529 flops) are built from submodules that are slices of their own: per bank three groups of 48 dense slice words (vae_wbank_words, slice cfg_wbank_group, 17,233 cells), the 19 conv, bias and shift words with their decoders (vae_wbank_set, slice cfg_wbank_set, 10,934 cells), and one dense slice read behind the bank and group multiplexer (vae_wbank_dense, slice cfg_wbank_dense, 14,192 cells). The multiplexers, the APB encoder and decoder, the scrubber and the error capture stay in vae_wbank and are in no slice. cfg_wbank_dense stopped in clock-tree synthesis in its first two runs, alone and with its codewords registered by the wrapper, with hold at -119.7 ps at best after 11,384 hold buffers, when the repair reached its limit of 60% new buffers. Its 1,872 codeword bits ran from ports straight into flops, while the SDC launches every input from the ideal clock edge and the flops sit about 300 ps down the clock tree. The wrapper syn/vae_wbank_dense_slice.sv now holds one group of 48 bank words (vae_wbank_words), written through one codeword port, in front of the slice read, as the banks do in the design, so only 48 bits of the write port reach flops from inputs (22,843 cells). Its first start passed clock-tree synthesis and global routing and was stopped by hand in detailed routing, and two later starts were stopped in placement, each to free memory for the conv layout, so it has no layout result yet. cfg_wbank_group has not been laid out. cfg_wbank_set has been started twice and stopped by hand in detailed routing both times, to free memory for a CI run and then for the conv layout. The second run passed clock-tree synthesis and global routing with no overflow and had 5,061 violations after the first routing iteration and 2,366 at 80% of the second, so it has no result.
+  - cfg with the weight banks is 181,623 cells even at N_MODULES 1 and N_LANES 4 (synthesis step of ``make pnr UNIT=cfg``, before the weight banks were split), three times what this machine can route, so the whole unit will not be laid out. The APB slave, the swap controller and the settings of one module are covered by the slices cfg_apb, cfg_swap and cfg_settings, which pass, and the five global settings registers of vae_cfg are in no slice. The weight banks (vae_wbank, 124,739 cells with 17,529 flops) are built from submodules that are slices of their own: per bank three groups of 48 dense slice words (vae_wbank_words, slice cfg_wbank_group, 17,233 cells), the 19 conv, bias and shift words with their decoders (vae_wbank_set, slice cfg_wbank_set, 10,934 cells), and one dense slice read behind the bank and group multiplexer (vae_wbank_dense, slice cfg_wbank_dense, 14,192 cells). The multiplexers, the APB encoder and decoder, the scrubber and the error capture stay in vae_wbank and are in no slice. cfg_wbank_dense stopped in clock-tree synthesis in its first two runs, alone and with its codewords registered by the wrapper, with hold at -119.7 ps at best after 11,384 hold buffers, when the repair reached its limit of 60% new buffers. Its 1,872 codeword bits ran from ports straight into flops, while the SDC launches every input from the ideal clock edge and the flops sit about 300 ps down the clock tree. The wrapper syn/vae_wbank_dense_slice.sv now holds one group of 48 bank words (vae_wbank_words), written through one codeword port, in front of the slice read, as the banks do in the design, so only 48 bits of the write port reach flops from inputs (22,843 cells). Its first start passed clock-tree synthesis and global routing and was stopped by hand in detailed routing, and two later starts were stopped in placement, each to free memory for the conv layout. A fourth start passed clock-tree synthesis with 655 hold buffers and global routing, and was stopped at 40% of the first detailed-routing iteration (3,763 violations) at the end of the session to free the machine for a CI run, so it has no layout result yet. cfg_wbank_group has not been laid out. cfg_wbank_set has been started twice and stopped by hand in detailed routing both times, to free memory for a CI run and then for the conv layout. The second run passed clock-tree synthesis and global routing with no overflow and had 5,061 violations after the first routing iteration and 2,366 at 80% of the second, so it has no result.
   - sched is 88,330 cells at N_MODULES 1 and N_LANES 4 (synthesis step of ``make pnr UNIT=sched``), past what this machine can route, so the whole unit will not be laid out. It is covered instead by its four submodules at the same size: sched_ring, sched_tbuf, sched_alloc and sched_format. Only the upset OR and the next-crossing adder of vae_sched are in none of them. A path from one submodule into another is timed against the port budgets of the SDC on each side and never whole. The sched_alloc slice is the wrapper syn/vae_alloc_slice.sv, which registers the descriptor, sum, head and tail inputs of vae_alloc because vae_tbuf drives them from its own registers. These wrapper flops drive only the allocator, while the head register of vae_tbuf is voted and also drives vae_tbuf's own logic (its ``o_head`` arrives at 435.4 ps in the sched_tbuf netlist), so the register paths of the slice are optimistic by up to about 340 ps. Before layout, OpenSTA on the netlists of the synthesis steps (run by hand, no make target, reset set false as in ``make synth``) gives setup at WC and hold at BC of +623.3 ps and +13.7 ps for sched_alloc (28,166 cells), +408.7 ps and +34.8 ps for sched_ring and +353.0 ps and +30.8 ps for sched_tbuf. vae_alloc builds its counts and word sums as balanced trees, because the first check of the slice failed setup by -496.1 ps on a truncation count that added 33 terms in one chain and a scan about 2.2 ns deep. eqy, run by hand with the registers matched by name, proves the new allocator equal to the old one at N_MODULES 1 with N_LANES 4 and at N_MODULES 3 with N_LANES 7. Of the four slices sched_ring and sched_format have been laid out, and both pass.
   - dense is 100,025 cells (synthesis step of ``make pnr UNIT=dense``), also past what this machine can route, so the whole unit will not be laid out. Its slice dense_column (syn/vae_dense_slice.sv) holds the whole vae_dense with the weights and biases of every latent but one tied to zero and the other latents left open, so synthesis keeps one latent column (16 products, the group sums, the accumulator, shift and clamp) with the shared tag pipeline and activation delay. It is 10,545 cells with 1,820 flops for column 0. The other 15 columns come from the same loops and are not laid out. The slice has been laid out and passes.
 
