@@ -58,7 +58,7 @@ The ports and registers are specified in [doc/interface.rst](doc/interface.rst),
 
 The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal`, `mutants` and `coverage`.
 `.ci/run` installs the Python packages (numpy, pytest, onnx, onnxruntime) into a virtual environment and runs it.
-One run on a clean clone of commit a10fbbe with an empty HOME and `JOBS=4` passed in 36.7 minutes on the 8-core machine, beside a layout and a synthesis: 34 model tests, 9 unit scripts, 48 top-level cases, 7 proofs and 27 mutants killed. The later commits of this landing change the run scripts of three proofs, which were run again by hand and pass, and documents.
+One run on a clean clone of commit a2aebe9 with an empty HOME and `JOBS=6` passed in 45.8 minutes on the 8-core machine, beside a layout with six threads for its first 45 minutes: 45 model tests, 9 unit scripts, 67 top-level cases, 7 proofs and 27 mutants killed. The later commits change documents only.
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices and Bitwuzla, Verible, and Python 3.11 must be on PATH.
 
 The top-level cases share one pool of `JOBS` slots (default `nproc`), and each case starts as soon as its stimulus and its build are ready.
@@ -118,7 +118,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | float encoder against onnxruntime, worst relative difference | <= 1e-4 | 0 | `make test` (dv/model test_float_matches_onnxruntime) |
 | lane words differing from the model with one upset per crossing and one single-bit weight error per 64 crossings (2,100 upsets, 33 weight errors) | 0 | 0, SEU and SCRUB_FIX counters equal to the injections | `make test` (top:tmr_upsets) |
 | longest time between two scrubs of one weight word | < 256 crossings | 145 crossings (one pass every 1,304 cycles, checked through SCRUB_PASS reads) | `make test` (top:tmr_upsets) |
-| RTL line and branch coverage over the top-level cases (47 cases, top:fixed_latency_100k runs without coverage) | >= 90% | 99.7% of 1,228 lines, 99.0% of 1,190 branches (one exclusion with its reason in dv/coverage_exclusions.txt) | `make coverage` |
+| RTL line and branch coverage over the top-level cases (66 cases, top:fixed_latency_100k runs without coverage) | >= 90% | 100.0% of 1,220 lines, 100.0% of 1,178 branches (14 excluded lines, each with its reason in dv/coverage_exclusions.txt) | `make coverage` |
 | test plan cover points hit | all | 24 of 24 | `make coverage` |
 | mutants killed | 30, at most 2 waived | 27 killed, 2 proved equivalent with eqy (`make mutants-equiv`), 1 waived with its reason (dv/mutants/mutants.tsv) | `make mutants` |
 | setup slack at 2778 ps, slow corner (WC) | >= 0 | +276.5 ps, 0 failing endpoints, worst from the strobe port register through the timer's phase multiplexer into the allocator's DRR registers in u_sched; +519.5 ps from the inputs | `make synth` |
