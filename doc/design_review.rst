@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had only the requirements and the plan.
+The plan was reviewed before design work, with only the requirements and the plan at hand.
 They worked concrete cases through it and reported the faults they could show.
 A second review of the plan added the R-rows.
 For timing closure the strobe and BCR pins are now sampled before the timer acts, and every output port comes from a flop.

@@ -24,7 +24,7 @@ Weaknesses
 ----------
 
 - ``weakness:bounded-proofs``: with sixteen descriptor slots, the size of the design, ``sched_region`` and ``sched_words`` are still bounded, to 27 cycles (three crossings) and 36 (four) in ``make formal``. Both are complete with four slots (k-induction, ``sched_words`` with the scan facts that ``sched_scan`` proves at that size). We take the four-slot proofs as the argument for sixteen, because the queue logic takes every descriptor index modulo the number of slots, but that step is not itself proved (see Proofs). ``make formal-deep`` takes the sixteen-slot tasks to 90 cycles, one record lifetime at the smallest L, and stays out of ``make ci`` because of its run time. Its first run, with the harnesses of that time, was stopped after about an hour without finishing, with ``sched_region`` covered to 45 cycles and ``sched_words`` to 55, so the deep target is not a pass. ``sched_guarantee`` runs with sixteen slots and assumes that queued records lie back to back, which ``sched_region`` proves at that size only to its depth. With sixteen slots, longer record lifetimes are covered only by the concurrent twins of the properties and invariants in simulation.
-- ``weakness:sched-model``: the scheduler's unit testbench model was written by the scheduler's designer from the specification, so it is not independent of the RTL's reading. The top-level reference model is independent and agrees with the design on every top-level case.
+- ``weakness:sched-model``: the scheduler's unit testbench model was written together with the scheduler RTL from the specification, so it is not independent of the RTL's reading. The top-level reference model is independent and agrees with the design on every top-level case.
 - ``weakness:timing-margin``: ``make synth`` on commit 9fee9e6 meets setup at WC with +276.5 ps before placement, where the run before the allocator's sums were rebuilt as trees met it with +4.0 ps. The worst paths run from the strobe port register (``u_port``) through the relock multiplexer of the timer phase into the allocator's DRR registers (``u_sched/u_alloc.g_work``). Placement and wires will lengthen them, and no layout contains them, because the whole design is not laid out and the ``sched_alloc`` slice does not hold the timer. If a layout of the path misses, the allocator can decode its phases a cycle early from the timer's next phase and register them.
 - ``weakness:stall-cycles``: the expectation files pin the cycle in which every APB access completes (``E`` lines), PSLVERR writes at shadow addresses, bank writes after a refused bank swap and accesses stalled across a reset edge included. An ``E`` line is not compared when an earlier access that completed in another cycle has moved the setup phase of its operation, so only the first of a chain of late accesses is reported.
 - ``weakness:trunc-count-cycle``: the specification states the edge at which each kind of truncation reaches ``TRUNC`` and the truncation interrupt bit, but the model still counts a drop at the allocation of crossing c anywhere in crossing c - 1 and a drop at write anywhere in the crossing that writes the record, and it refuses reads of ``TRUNC``, ``CTRL.CLEAR`` writes and ``IRQ_STATUS`` accesses covering a truncation bit inside those windows. No case checks the counting edges.

@@ -167,7 +167,7 @@ Verilator accepts this second writer of a variable that an ``always_ff`` drives,
 Each hook registers itself with the testbench package at time zero, and the testbench picks the instance, copy and bit from its seed.
 A ``V`` command inverts one bit of a weight word at the falling edge, in ``u_cfg.u_wbank.g_bank[bank].g_dense[k].u_words.mem_r[i]`` for word 48k + i below 144 and in ``u_cfg.u_wbank.g_bank[bank].u_set.u_words.mem_r[i]`` for word 144 + i.
 
-``python3 dv/run_tests.py`` builds the testbench once per parameter pair in the build folder (``--build``, default ``/work/build/tb``), generates every case and runs it with ``+verilator+rand+reset+2``.
+``python3 dv/run_tests.py`` builds the testbench once per parameter pair in the build folder (``--build``, default ``build/tb`` in the project root), generates every case and runs it with ``+verilator+rand+reset+2``.
 It also runs the hand-written cases in ``dv/tests/cases``.
 It prints one line per case and closes with ``N passed, N failed``.
 A failing case that is listed in the known issues is reported as a known failure and does not fail the run.

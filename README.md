@@ -52,7 +52,7 @@ Control state is triplicated and the encoder weights sit in SECDED-protected ban
 - Triplicated control state with voting and refresh, SECDED weight banks with a scrubber, counters, a latency watchdog and an interrupt.
 - Parameters N_MODULES (1 to 3, default 3) and N_LANES (4 to 8, default 7).
 
-The ports and registers are specified in [doc/interface.rst](doc/interface.rst), and the C register header is [sw/vae_regs.h](sw/vae_regs.h).
+The ports and registers are specified in the [Veronica-AE interface specification](doc/interface.rst), and the C register header is [sw/vae_regs.h](sw/vae_regs.h).
 
 ## Running
 
@@ -127,7 +127,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 10 runs that finished (table under Layout); cfg_wbank_dense stopped twice in clock-tree synthesis with hold at -119.7 ps at best before its wrapper was changed | `make pnr UNIT=name` |
 | unrouted nets and router DRC violations, each unit or slice laid out | 0 | 0 unrouted and 0 DRC in all 10 | `make pnr UNIT=name` |
 | units laid out and passing | all seven | timer with health, input, conv and select whole, dense by its latent-column slice, sched by two of its four slices (sched_ring, sched_format), cfg by its three logic slices (cfg_apb, cfg_settings, cfg_swap); the slices sched_tbuf and sched_alloc and the weight-bank slices cfg_wbank_group, cfg_wbank_set and cfg_wbank_dense not yet (`feature:pnr`) | `make pnr` |
-| proofs | all pass, depth stated | 7 pass: tmr_voter, bank_swap, sched_slots, sched_guarantee and sched_scan complete by k-induction; sched_region and sched_words complete with four descriptor slots and bounded at 27 and 36 cycles with sixteen (see doc/formal.rst and `weakness:bounded-proofs`); `make formal-deep` to 90 cycles did not finish | `make formal` |
+| proofs | all pass, depth stated | 7 pass: tmr_voter, bank_swap, sched_slots, sched_guarantee and sched_scan complete by k-induction; sched_region and sched_words complete with four descriptor slots and bounded at 27 and 36 cycles with sixteen (see [Proofs](doc/formal.rst) and `weakness:bounded-proofs`); `make formal-deep` to 90 cycles did not finish | `make formal` |
 
 The `make synth` rows come from a run with the eight units kept as hierarchy on commit 9fee9e6 (705,002 cells, 94,072 flops, 96,249 um2, 1 h 07 min for the whole target on the shared machine). Since then the APB read-data register has gained a reset, and three assertions of select and one of sched are disabled in reset or in the flush cycle, which synthesis does not read. `make synth` on the newer RTL was started three times on 2026-12-21 and stopped each time in synthesis to free memory for the conv layout, so it has no result.
 Its worst setup paths now end in the allocator's DRR registers, because the allocator's scan and counts were rebuilt as trees. The run before it, on commit d0738cd, met setup by +4.0 ps on the path into the allocator scan (`weakness:timing-margin`).
@@ -195,4 +195,4 @@ The cfg_wbank_dense wrapper was changed after its two runs, and its runs since a
 
 ## Known issues
 
-See [doc/known_issues.rst](doc/known_issues.rst).
+The list is in [Known issues](doc/known_issues.rst).
