@@ -184,13 +184,7 @@ A flood case names its flooding module on every ``O`` line.
 The generator stops when the model expects a truncated flag on any other module in those crossings, because the target for that figure is zero.
 Some cases also check a property of their own expectation before it is written (the share of pool words that deficit round robin gives each module, for example) and print the result.
 
-The model refuses stimulus that the testbench cannot play or whose outcome the specification leaves open:
-
-- two words on one link in the same cycle;
-- a read of ``TRUNC``, a ``CTRL.CLEAR`` write, or an ``IRQ_STATUS`` access that covers a truncation bit, while a count of that counter may still land.
-
-A drop at the allocation of crossing c may be counted in any cycle of crossing c - 1, and a drop at write in any cycle of the crossing that writes the record.
-The model adds two cycles to each of these windows for the counter register, and cases read these counters only after their traffic has drained.
+The model refuses stimulus that the testbench cannot play, such as two words on one link in the same cycle.
 
 Timing cases
 ------------
@@ -242,6 +236,8 @@ These cases check the timing rules directly:
      - reads of output-active L, ``QUOTA`` and output ``MODE`` in every phase of crossings X + L_new - 2 to X + L_new, for an L decrease and an increase, with and without a relock in that window
    * - ``discard_relock_16_to_6``, ``discard_relock_8_to_6``, ``discard_relock_topn_16_to_6``, ``discard_relock_topn_8_to_6``, ``discard_relock_to_threshold``
      - L decreases with encoder and top-N records, and with a module that changes to threshold mode in the same swap, with relocks at several crossings from X to X + L_old and ``FIXED_DISCARD`` read on both sides of each count cycle
+   * - ``trunc_edge_deadline``, ``trunc_edge_write``, ``trunc_edge_switch``, ``trunc_edge_flush``
+     - ``TRUNC`` and ``IRQ_STATUS`` read in the cycle of each counting edge and in the cycle after it, and ``CTRL.CLEAR`` with its access cycle at the edge and one cycle earlier, for deadline drops, drops at write, output-side switches and relock flushes
    * - ``stall_settings_pending``
      - settings swaps with the ``SWAP_CMD`` setup phase in each phase of a crossing, each followed by a write to ``G_LATENCY``, ``G_BCR``, ``G_LINK``, ``MODE``, ``QUOTA`` or ``CAL`` whose first access cycle is the cycle after the access cycle, the last pending cycle, X or X + 1, a bank write after a settings-only swap, and a read, an ``IRQ_ENABLE`` write and a refused ``SWAP_CMD`` while the swap is pending. Then the same while the timer is stopped, and with the first strobe one to five cycles after the access cycle.
 
@@ -274,7 +270,6 @@ Open cases of the specification
 -------------------------------
 
 The cases that the specification first left open are settled in its Details section, and the model follows them.
-The model does not follow the cycles in which truncations reach ``TRUNC`` (see Truncation in the specification). It refuses any read of that counter inside the crossing where a count may land, so no case checks those cycles.
 
 A relock flush counts every record that has not fully reached the lanes.
 The words allocated for the crossing that the relock removes never appear, so the records they belong to are counted as well, the ones that this allocation would have finished included.

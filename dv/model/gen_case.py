@@ -3077,6 +3077,222 @@ def case_relock_deadline_l16(s):
     s.require(check)
 
 
+# TRUNCATION COUNT EDGES
+EDGE_PROBES = (("TRUNC", 0), ("TRUNC", 1), ("IRQ", 0), ("IRQ", 1), ("CLEAR", 0), ("CLEAR", -1))
+EDGE_SPACING = 10  # cycles from a probed edge to any other APB operation outside its own probe
+EDGE_QUIET = 4  # cycles before an edge in which the module must count nothing else
+TRUNC_BITS = 0x700
+SMALL_RECORDS = (row_pattern((4, 2, 2)), row_pattern((3, 3, 3)), row_pattern((5, 1, 2)))
+FULL_RECORDS = (row_pattern((16, 16, 16)),)
+
+
+class TruncProbe(vm.Model):
+    """Reference model that logs every truncation count where it lands and every output-side switch that drops."""
+
+    def __init__(self, n_modules, n_lanes):
+        super().__init__(n_modules, n_lanes)
+        self.landed = {}  # (edge cycle, module) to [sources, TRUNC before, TRUNC after, records]
+        self.switches = set()  # (edge cycle, module)
+        self.abandoned = set()  # relock boundaries that cut an allocation with drops
+
+    def flush(self):
+        if any(action[0] == "trunc" and action[2] == "allocation" and cycle >= self.now
+               for cycle, _, _, action in self.bank_events):
+            self.abandoned.add(self.now)
+        super().flush()
+
+    def count_truncation(self, module, source, crossing):
+        value = self.module_counters[module]["TRUNC"]
+        entry = self.landed.setdefault((self.event_cycle, module), [set(), value, value, 0])
+        super().count_truncation(module, source, crossing)
+        entry[0].add(source)
+        entry[2] = self.module_counters[module]["TRUNC"]
+        entry[3] += 1
+
+    def switch_output(self, d):
+        new = self.out_switch[1]
+        for m, module in enumerate(self.modules):
+            leaving = self.output.module_mode(m) == vm.MODE_THRESHOLD and new.module_mode(m) != vm.MODE_THRESHOLD
+            if leaving and any(not record.gone() for record in module.queue):
+                self.switches.add((self.now + CYCLES - 1, m))
+        super().switch_output(d)
+
+    def edges(self, kind):
+        if kind == "switch":
+            return {key for key in self.switches if key in self.landed and "allocation" in self.landed[key][0]}
+        source = {"deadline": "allocation"}.get(kind, kind)
+        return {key for key, entry in self.landed.items() if source in entry[0]}
+
+    def quiet_before(self, cycle, m):
+        return not any((cycle - back, m) in self.landed for back in range(1, EDGE_QUIET + 1))
+
+
+class EdgePlan(PinnedPlan):
+    """Traffic writes, and probes pinned around the edges at which truncations count."""
+
+    def __init__(self, s):
+        super().__init__(s)
+        self.targets = []  # (probe, side, edge cycle, module)
+
+    def settings(self, k, modes, quotas=None, latency=None):
+        writes = [(page(m, 0x00), word) for m, word in modes.items()]
+        writes += [(page(m, 0x04), word) for m, word in (quotas or {}).items()]
+        if latency is not None:
+            writes.append((G_LATENCY, latency))
+        cycle = CYCLES * k + 1
+        for addr, data in writes + [(SWAP_CMD, 1)]:
+            self.write(cycle, addr, data)
+            cycle += 2
+        return swap_marks(cycle - 1)[0] // CYCLES
+
+    def probe(self, kind, side, cycle, m):
+        """TRUNC or IRQ_STATUS read in the edge cycle (side 0) or the one after it (side 1), or a CTRL.CLEAR whose
+        access cycle is the edge (side 0) or the cycle before (side -1) with reads after it."""
+        tag = len(self.targets)
+        self.targets.append((kind, side, cycle, m))
+        counter = page(m, MODULE_COUNTER["TRUNC"])
+        if kind == "TRUNC":
+            self.read(cycle + side, counter, (tag, "read"))
+        elif kind == "IRQ":
+            self.write(cycle - 2, IRQ_STATUS, TRUNC_BITS)
+            self.read(cycle + side, IRQ_STATUS, (tag, "read"))
+        else:
+            self.write(cycle - 3 + side, IRQ_STATUS, TRUNC_BITS)
+            self.write(cycle - 1 + side, CTRL, 1 << 8)
+            self.read(cycle + 1, counter, (tag, "read"))
+            self.read(cycle + 3, IRQ_STATUS, (tag, "irq"))
+
+    def free(self, cycle):
+        """No operation within EDGE_SPACING cycles of an edge, so the probe of that edge fits."""
+        return all(abs(op[0] - cycle) >= EDGE_SPACING for op in self.ops)
+
+
+def edge_rule(probe, target, read, irq):
+    """Problem with one probe as the rule for its edge gives it, or None."""
+    kind, side, cycle, m = target
+    sources, before, after, records = probe.landed[(cycle, m)]
+    bit = 1 << (8 + m)
+    if kind == "TRUNC":
+        wanted = (before, after)[side]
+        if after == before or read != wanted:
+            return "TRUNC reads %d, not %d (%d before the edge, %d after)" % (read, wanted, before, after)
+    elif kind == "IRQ":
+        if bool(read & bit) != bool(side):
+            return "IRQ_STATUS reads %08x" % read
+    elif read != (0 if side == 0 else min(records, 0xFFFF)) or not irq & bit:
+        return "TRUNC reads %d and IRQ_STATUS %08x after the clear, with %d records" % (read, irq, records)
+    return None
+
+
+def edge_case(kind, traffic, modules):
+    """Probes around the truncation edges of one kind that a run of the traffic alone finds."""
+    def case(s):
+        trial = Scenario(s.n_modules, s.n_lanes, 0)
+        trial_plan = EdgePlan(trial)
+        end = traffic(trial, trial_plan)
+        place_ops(trial_plan)
+        trial.command("Q", end)
+        found = TruncProbe(s.n_modules, s.n_lanes)
+        found.run(trial.commands)
+
+        # Each edge takes the next probe its module still needs.
+        plan = EdgePlan(s)
+        end = traffic(s, plan)
+        wanted = {m: list(EDGE_PROBES) for m in modules}
+        for cycle, m in sorted(found.edges(kind)):
+            if m in wanted and wanted[m] and found.quiet_before(cycle, m) and plan.free(cycle):
+                plan.probe(*wanted[m].pop(0), cycle, m)
+        if any(wanted.values()):
+            raise ValueError("too few %s edges for the probes: %s left" % (kind, wanted))
+        place_ops(plan)
+        if kind == "flush":
+            s.at(end - 3, 2)
+            require_bx_match(s)
+        s.command("Q", end)
+
+        def check(model, expect):
+            probe = TruncProbe(s.n_modules, s.n_lanes)
+            if probe.run(s.commands) != expect:
+                raise ValueError("the logging model does not give the same expectation")
+            require_prompt_ops(plan, expect)
+            edges = probe.edges(kind)
+            windows = {}
+            for tag, target in enumerate(plan.targets):
+                probe_kind, side, cycle, m = target
+                if (cycle, m) not in edges or not probe.quiet_before(cycle, m):
+                    raise ValueError("no lone %s count of module %d at the edge ending cycle %d" % (kind, m, cycle))
+                read = apb_result(expect, plan.index[(tag, "read")])
+                irq = apb_result(expect, plan.index[(tag, "irq")]) if probe_kind == "CLEAR" else 0
+                problem = edge_rule(probe, target, read, irq)
+                if problem:
+                    raise ValueError("%s probe %s %+d at cycle %d, module %d: %s" % (
+                        kind, probe_kind, side, cycle, m, problem))
+                windows[(probe_kind, side)] = windows.get((probe_kind, side), 0) + 1
+            cut = len({cycle for _, _, cycle, _ in plan.targets} & probe.abandoned)
+            return "%d %s edges (%d with the drops of an abandoned allocation), TRUNC reads in the edge cycle %d " \
+                   "and after it %d, IRQ_STATUS %d and %d, CTRL.CLEAR at the edge %d and a cycle earlier %d" % (
+                       len(plan.targets), kind, cut, windows.get(("TRUNC", 0), 0), windows.get(("TRUNC", 1), 0),
+                       windows.get(("IRQ", 0), 0), windows.get(("IRQ", 1), 0), windows.get(("CLEAR", 0), 0),
+                       windows.get(("CLEAR", -1), 0))
+        s.require(check)
+    return case
+
+
+def threshold_flood(s, plan, modules=(0, 1, 2), latency=None):
+    """Threshold mode with g = cap = 2 on the given modules, so that the queues back up; returns X."""
+    modes = {m: mode_word(3, threshold=THRESHOLD) if m in modules else mode_word(0) for m in range(s.n_modules)}
+    quotas = {m: quota_word(2, 2, 1) for m in range(s.n_modules)}
+    return plan.settings(0, modes, quotas, latency)
+
+
+def deadline_traffic(s, plan):
+    x = threshold_flood(s, plan)
+    end = x + 80
+    s.stream(0, end - 6, range(3), threshold_source(s, SMALL_RECORDS))
+    return end
+
+
+def write_traffic(s, plan):
+    x = threshold_flood(s, plan)
+    end = x + 80
+    s.stream(0, end - 6, range(3), threshold_source(s, FULL_RECORDS))
+    return end
+
+
+SWITCH_LATENCY = 6
+SWITCH_ROUNDS = 13
+
+
+def switch_traffic(s, plan):
+    # Modules 0 and 1 take turns in threshold mode. Each swap takes one out,
+    # whose queued records its output-side switch drops, and the other in.
+    x = threshold_flood(s, plan, modules=(0,), latency=SWITCH_LATENCY)
+    for i in range(1, SWITCH_ROUNDS):
+        leaving, joining = 1 - i % 2, i % 2
+        x = plan.settings(x + SWITCH_LATENCY + 1, {leaving: mode_word(0), joining: mode_word(3, threshold=THRESHOLD)})
+    end = x + SWITCH_LATENCY + 10
+    s.stream(0, end - 6, range(3), threshold_source(s, SMALL_RECORDS))
+    return end
+
+
+FLUSH_PINS = (3, 4, 5, 3, 4, 5, 3, 4, 5)
+FLUSH_GAP = 26  # crossings between strobe moves, so that records reach their deadlines again
+
+
+def flush_traffic(s, plan):
+    # Each move relocks at its third strobe and again at the third regular
+    # strobe after it, and both flushes meet queued records.
+    x = threshold_flood(s, plan)
+    j = x + FLUSH_GAP
+    for pin in FLUSH_PINS:
+        move_strobe(s, j, pin, 3)
+        s.segments.append((j + 3, s.dut_crossing(j + 2) + 2))
+        j += FLUSH_GAP
+    end = j + 10
+    s.stream(0, end - 6, range(3), threshold_source(s, SMALL_RECORDS))
+    return end
+
+
 CASES = {
     "enc_showers": (3, 7, 11, case_enc_showers),
     "enc_latency_6": (3, 7, 12, latency_case(6)),
@@ -3144,6 +3360,10 @@ CASES = {
     "status_bit_cycles": (3, 7, 85, case_status_bit_cycles),
     "relock_check_cut": (3, 7, 86, case_relock_check_cut),
     "relock_deadline_l16": (3, 7, 88, case_relock_deadline_l16),
+    "trunc_edge_deadline": (3, 7, 89, edge_case("deadline", deadline_traffic, (0, 1, 2))),
+    "trunc_edge_write": (3, 7, 90, edge_case("write", write_traffic, (0, 1, 2))),
+    "trunc_edge_switch": (3, 7, 91, edge_case("switch", switch_traffic, (0, 1))),
+    "trunc_edge_flush": (3, 7, 92, edge_case("flush", flush_traffic, (0, 1, 2))),
 }
 for _modules in range(1, 4):
     for _lanes in range(4, 9):

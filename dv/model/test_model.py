@@ -178,22 +178,6 @@ def test_two_words_on_one_link_are_refused():
         raise AssertionError("overlapping frames on link 0 were accepted")
 
 
-def test_read_meeting_a_loose_count_is_refused():
-    model = vm.Model(3, 7)
-    model.now = 100
-    model.loose_count(("TRUNC", 1), 1)
-    read = {"addr": 0x2F8, "write": False, "data": 0, "mask": 0xFFFFFFFF, "index": 0}
-    model.check_loose(105, dict(read, addr=0x1F8))
-    model.check_loose(105, dict(read, mask=0))
-    for op in (read, dict(read, addr=0x008, write=True, data=0x100), dict(read, addr=0x018, mask=0x200)):
-        try:
-            model.check_loose(105, op)
-        except ValueError:
-            continue
-        raise AssertionError("operation at 0x%03x met a drop in flight" % op["addr"])
-    model.check_loose(100 + vm.CYCLES + vm.LOOSE_MARGIN + 1, read)
-
-
 def status_reads(model, commands):
     expect = model.run(commands)
     return [int(line.split()[2], 16) for line in expect if line.startswith("A ")]
@@ -530,6 +514,127 @@ def test_clear_in_the_writeback_cycle_loses_the_scrub_fix():
         model.run(commands + [("Q", 220)])
         assert [op["rdata"] for op in model.apb_ops[1:]] == [fixed, fixed], (access, model.apb_ops)
         assert model.flips[0][150] == 0
+
+
+# TRUNCATION COUNT EDGES
+TRUNC_BIT = 1 << 8  # truncation interrupt of module 0
+
+
+def threshold_frames(m, first, last, high):
+    """Frames whose first high cells reach THRESHOLD 20 (code 26 calibrates to 40, code 2 to 2)."""
+    return [("F", k, 1, m, 0, vm.build_frame(k + 1, [26 if i < high else 2 for i in range(48)]))
+            for k in range(first, last)]
+
+
+def threshold_setup(modules):
+    """Threshold mode with g = cap = 2 on the given modules, the others disabled, swapped at X = 2."""
+    commands = []
+    t = 1
+    for m in range(3):
+        commands.append(at(t, "W", 0x100 + 0x100 * m, 3 | (20 << 8) | (7 << 16) if m in modules else 0))
+        t += 2
+        if m in modules:
+            commands.append(at(t, "W", 0x104 + 0x100 * m, 0x122))
+            t += 2
+    return commands + [at(10, "W", 0x00C, 1)]
+
+
+def trunc_reads(commands, addr, setups, end):
+    """One run per setup cycle, so that reads in neighbouring cycles do not meet."""
+    return [status_reads(vm.Model(3, 7), commands + [at(setup, "R", addr), ("Q", end)])[-1] for setup in setups]
+
+
+# Records of 8 entries take three crossings at two words a crossing. The
+# output side of module 0 takes part from crossing 10, and record 5 still has
+# two words left when the allocation of crossing 18 drops it at its deadline
+# of 17. Every later allocation drops one record.
+DEADLINE_TRAFFIC = threshold_setup((0,)) + threshold_frames(0, 0, 20, 8)
+DEADLINE_EDGE = 18 * vm.CYCLES - 1
+
+
+def test_deadline_drop_counts_at_the_end_of_the_crossing_before():
+    edge = DEADLINE_EDGE
+    assert trunc_reads(DEADLINE_TRAFFIC, 0x1F8, (edge - 8, edge, edge + 1, edge + 9, edge + 10), 22) == [0, 0, 1, 1, 2]
+    irq = trunc_reads(DEADLINE_TRAFFIC, 0x018, (edge, edge + 1), 22)
+    assert [value & TRUNC_BIT for value in irq] == [0, TRUNC_BIT]
+    expect = vm.Model(3, 7).run(DEADLINE_TRAFFIC + [("Q", 22)])
+    flags = {int(line.split()[1]): int(line.split()[2], 16) >> 12 & 1 for line in expect if line.startswith("L ")}
+    assert [k for k in range(10, 21) if flags[k]] == [18, 19, 20]
+
+
+def test_drop_at_write_counts_at_the_queue_edge():
+    # Five records of 48 entries fill the region, and nothing is sent before crossing 10, so record 8 is
+    # dropped at write. Its queue edge is P + 3m + 11 with P = 72, the boundary of crossing 8.
+    traffic = threshold_setup((0, 2)) + threshold_frames(0, 0, 12, 48) + threshold_frames(2, 0, 12, 48)
+    for m in (0, 2):
+        edge = 8 * vm.CYCLES + 3 * m + 11
+        assert trunc_reads(traffic, 0x1F8 + 0x100 * m, (edge, edge + 1), 16) == [0, 1], m
+        irq = trunc_reads(traffic, 0x018, (edge, edge + 1), 16)
+        assert [value >> (8 + m) & 1 for value in irq] == [0, 1], m
+
+
+def test_output_switch_drops_count_at_the_end_of_the_crossing_before():
+    # Module 0 leaves threshold mode at X = 11, so its output side switches in the boundary of crossing 18
+    # and the allocation of crossing 19 drops records 6 to 10. The deadline drop of 18 has counted before.
+    traffic = DEADLINE_TRAFFIC + [at(91, "W", 0x100, 0), at(93, "W", 0x00C, 1)]
+    edge = DEADLINE_EDGE + vm.CYCLES
+    assert trunc_reads(traffic, 0x1F8, (edge, edge + 1, edge + 10), 24) == [1, 6, 6]
+
+
+def relock_at(relock, end):
+    """Three strobe pins in the phase that makes cycle relock a relock boundary, and none after them."""
+    pins = [divmod(relock - 1 - vm.CYCLES * i, vm.CYCLES) for i in range(3)]
+    return [("S", k, p) for k, p in pins] + [("N", k) for k in range(relock // vm.CYCLES - 2, end)]
+
+
+def test_flush_counts_at_the_relock_boundary():
+    # At F = 130 (crossing 14 phase 4) records 5 to 13 are queued and record 4 gets its last words in the
+    # abandoned allocation of crossing 15, so ten records count. Record 13 is queued at the end of cycle
+    # 128, so a relock boundary there discards it in the datapath, and one in 129 counts it.
+    for relock, total in ((130, 10), (129, 10), (128, 9)):
+        traffic = DEADLINE_TRAFFIC + relock_at(relock, 24)
+        assert trunc_reads(traffic, 0x1F8, (relock, relock + 1, relock + 20), 24) == [0, total, total], relock
+        irq = trunc_reads(traffic, 0x018, (relock, relock + 1), 24)
+        assert [value & TRUNC_BIT for value in irq] == [0, TRUNC_BIT], relock
+
+
+def test_relock_counts_the_records_of_an_abandoned_allocation():
+    # The allocation of crossing 18 drops record 5 during crossing 17. A relock boundary in phase 4 of 17
+    # abandons it, so record 5 counts with the eleven queued records at F and nothing counts at the end of
+    # the old crossing. The flush flags module 0 in the first header after F, which the testbench sees in
+    # phase 4 of its crossing 18.
+    relock = 17 * vm.CYCLES + 4
+    traffic = DEADLINE_TRAFFIC + relock_at(relock, 24)
+    assert trunc_reads(traffic, 0x1F8, (relock, relock + 1, DEADLINE_EDGE + 1), 24) == [0, 12, 12]
+    expect = vm.Model(3, 7).run(traffic + [("Q", 24)])
+    header = expect[expect.index("G 18 4") + 1].split()
+    assert header[1] == "18" and int(header[2], 16) >> 12 & 1
+
+
+def test_clear_at_a_counting_edge_loses_the_whole_step():
+    # A CTRL.CLEAR whose access cycle is the edge loses the step, while the interrupt bit is still set. One a
+    # cycle earlier keeps it, and so does a write-1-to-clear of the bit in the edge cycle.
+    cases = ((DEADLINE_TRAFFIC, DEADLINE_EDGE, 1, 22),
+             (DEADLINE_TRAFFIC + relock_at(130, 24), 130, 10, 24),
+             (DEADLINE_TRAFFIC + [at(91, "W", 0x100, 0), at(93, "W", 0x00C, 1)], DEADLINE_EDGE + vm.CYCLES, 5, 24))
+    for traffic, edge, step, end in cases:
+        for access, kept in ((edge, 0), (edge - 1, step)):
+            clear = [at(edge - 5, "W", 0x018, 0x700), at(access - 1, "W", 0x008, 0x100)]
+            model = vm.Model(3, 7)
+            model.run(traffic + clear + [at(edge + 1, "R", 0x1F8), at(edge + 3, "R", 0x018), ("Q", end)])
+            trunc, irq = (op["rdata"] for op in model.apb_ops[-2:])
+            assert (trunc, irq & TRUNC_BIT) == (kept, TRUNC_BIT), (edge, access)
+        w1c = [at(edge - 1, "W", 0x018, TRUNC_BIT)]
+        model = vm.Model(3, 7)
+        model.run(traffic + w1c + [at(edge + 1, "R", 0x018), ("Q", end)])
+        assert model.apb_ops[-1]["rdata"] & TRUNC_BIT, edge
+
+    # The drop at write of module 2 counts at the end of cycle 89.
+    traffic = threshold_setup((0, 2)) + threshold_frames(0, 0, 12, 48) + threshold_frames(2, 0, 12, 48)
+    for access, kept in ((89, 0), (88, 1)):
+        model = vm.Model(3, 7)
+        model.run(traffic + [at(access - 1, "W", 0x008, 0x100), at(90, "R", 0x3F8), ("Q", 16)])
+        assert model.apb_ops[-1]["rdata"] == kept, access
 
 
 def test_small_case_runs():

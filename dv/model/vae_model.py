@@ -14,7 +14,6 @@ CYCLES = 9
 SCRUB_STEP = 4
 SCRUB_VISITS = 2 * BANK_WORDS
 RESET_LEAD = 9  # first cycle with i_rst_n high is nine cycles before crossing 0
-LOOSE_MARGIN = 2  # cycles after its crossing in which a loosely timed count may still land
 
 # ENCODER READS
 # Words read for module m in beat j, as cycle offsets from the boundary
@@ -497,7 +496,6 @@ class Model:
         self.modules = [Module() for _ in range(n)]
         self.ring = {}
         self.pending_records = {}
-        self.written = {}
         self.trunc_flags = {}
         self.lanes = {}
         self.allocator = Allocator(n)
@@ -507,7 +505,6 @@ class Model:
         self.bank_events = []
         self.bank_sequence = 0
         self.apb_bank_write = {}
-        self.loose = []
         self.clear_cycle = None
         self.event_cycle = None  # cycle of the bank event being run, None outside bank_until
         self.realign_cycle = {}
@@ -524,28 +521,6 @@ class Model:
             table = self.module_counters[module]
             table[name] = min(0xFFFF, table[name] + 1)
 
-    def loose_count(self, name, crossings):
-        """The specification fixes only the crossings in which this count lands, not the cycle."""
-        if len(self.loose) > 256:
-            self.loose = [window for window in self.loose if window[1] >= self.now]
-        self.loose.append((self.now, self.now + CYCLES * crossings + LOOSE_MARGIN, name))
-
-    def check_loose(self, t, op):
-        addr, data = op["addr"] & 0xFFC, op["data"]
-        names = set()
-        if 0x100 <= addr < 0x400 and addr & 0xFF == 0xF8 and not op["write"] and op["mask"]:
-            names.add(("TRUNC", (addr >> 8) - 1))
-        if addr == 0x008 and op["write"] and data >> 8 & 1:
-            names |= {("TRUNC", m) for m in range(self.n_modules)}
-        if addr == 0x018:
-            bits = data if op["write"] else op["mask"]
-            names |= {("TRUNC", m) for m in range(self.n_modules) if bits >> (8 + m) & 1}
-        self.loose = [window for window in self.loose if window[1] >= t]
-        for first, last, name in self.loose:
-            if name in names and first <= t:
-                raise ValueError("APB operation %d at cycle %d (crossing %d phase %d) meets a count of %s "
-                                 "whose cycle is not fixed" % (op["index"], t, t // CYCLES, t % CYCLES, name))
-
     def raise_irq(self, bits):
         self.irq_status |= bits
 
@@ -555,11 +530,21 @@ class Model:
             bits |= (1 << (8 + m)) | (1 << (12 + m)) | (1 << (16 + m)) | (1 << (20 + m))
         return bits
 
-    def flag_truncation(self, module, crossing):
+    def flag_truncation(self, module, crossing, cycle, source):
+        """Flag a dropped record in the header of crossing and count it at the edge that ends cycle.
+
+        A drop at write is flagged from its count event, because a relock boundary before that edge discards
+        the record in the datapath without a flag or a count.
+        """
+        if source != "write":
+            self.trunc_flags.setdefault(crossing, set()).add(module)
+        self.bank_event(cycle, FINISH, ("trunc", module, source, crossing))
+
+    def count_truncation(self, module, source, crossing):
         self.count("TRUNC", module)
-        self.loose_count(("TRUNC", module), 1)
         self.raise_irq(1 << (8 + module))
-        self.trunc_flags.setdefault(crossing, set()).add(module)
+        if source == "write":
+            self.trunc_flags.setdefault(crossing, set()).add(module)
 
     # TIMER
     def advance_bx(self, crossing):
@@ -621,8 +606,17 @@ class Model:
         dropped = {id(action[1]) for _, _, _, action in self.bank_events
                    if action[0] == "count" and action[1]["start"] < now
                    and action[1]["start"] + 3 * action[1]["module"] + COUNT_CYCLE > now}
+
+        # Truncations still to land are those of the allocation that this
+        # relock abandons, which the flush counts instead, and drops at write
+        # whose queue edge is not before the boundary, which go uncounted.
+        abandoned = [0] * self.n_modules
+        for cycle, _, _, action in self.bank_events:
+            if action[0] == "trunc" and cycle >= now and action[2] == "allocation":
+                abandoned[action[1]] += 1
         self.bank_events = [event for event in self.bank_events if event[3][0] not in ("discard", "check")
-                            and (event[3][0] not in ("read", "finish", "count") or id(event[3][1]) not in dropped)]
+                            and (event[3][0] not in ("read", "finish", "count") or id(event[3][1]) not in dropped)
+                            and (event[3][0] != "trunc" or event[0] < now)]
         heapq.heapify(self.bank_events)
 
         # The words allocated for this crossing never reach the lanes, so
@@ -631,13 +625,10 @@ class Model:
         for m, module in enumerate(self.modules):
             # A record whose queue edge is not before the relock boundary is
             # still in the datapath, so it goes without a count.
-            written, before = self.written.get(m, (None, None))
-            if before and written.queued >= self.now:
-                self.take_back_drop(m, written, before)
-            lost = [record for record in module.queue if not record.gone() and record.queued < self.now]
+            lost = [record for record in module.queue if not record.gone() and record.queued < now]
             lost += [record for record in (removed["records"] if removed else ()) if record.module == m]
-            for _ in lost:
-                self.flag_truncation(m, self.crossing + 1)
+            for _ in range(len(lost) + abandoned[m]):
+                self.flag_truncation(m, self.crossing + 1, now, "flush")
             module.queue = []
             module.used = 0
 
@@ -768,6 +759,9 @@ class Model:
             if kind == "check":
                 self.run_check(cycle, *action[1:])
                 continue
+            if kind == "trunc":
+                self.count_truncation(*action[1:])
+                continue
             if kind == "read":
                 self.encoder_read(action[1], action[2])
             elif kind == "finish":
@@ -845,7 +839,6 @@ class Model:
             module.mismatch_run = 0
 
     def write_record(self, c):
-        self.written = {}
         for m, module in enumerate(self.modules):
             record = self.pending_records.pop((c, m), None)
             if record is None:
@@ -853,21 +846,8 @@ class Model:
             if len(record.entries) <= REGION_ENTRIES - module.used and len(module.queue) < DESCRIPTORS:
                 module.queue.append(record)
                 module.used += len(record.entries)
-                self.written[m] = (record, None)
             else:
-                before = (self.module_counters[m]["TRUNC"], self.irq_status >> (8 + m) & 1)
-                self.flag_truncation(m, c + 3)
-                self.written[m] = (record, before)
-
-    def take_back_drop(self, m, record, before):
-        """Undo a drop at write whose queue edge a relock boundary cut off."""
-        count, flagged = before
-        table = self.module_counters[m]
-        if count < 0xFFFF:
-            table["TRUNC"] -= 1
-        if table["TRUNC"] == count and not flagged:
-            self.irq_status &= ~(1 << (8 + m))
-        self.trunc_flags.get(record.crossing + 3, set()).discard(m)
+                self.flag_truncation(m, c + 3, record.queued, "write")
 
     def release(self, module):
         while module.queue and module.queue[0].gone():
@@ -880,7 +860,7 @@ class Model:
                 for record in module.queue:
                     if not record.gone():
                         record.dropped = True
-                        self.flag_truncation(m, d)
+                        self.flag_truncation(m, d, self.now + CYCLES - 1, "allocation")
         self.output = new
         self.out_switch = None
 
@@ -895,7 +875,7 @@ class Model:
             for record in module.queue:
                 if not record.gone() and record.deadline < d:
                     record.dropped = True
-                    self.flag_truncation(m, d)
+                    self.flag_truncation(m, d, self.now + CYCLES - 1, "allocation")
             self.release(module)
 
         # ELIGIBLE WORDS
@@ -1243,7 +1223,6 @@ class Model:
             # A read is sampled in its setup cycle, so a change in its access
             # cycle (the first strobe, a boundary) is not seen.
             if not op["write"]:
-                self.check_loose(t, op)
                 op["rdata"], op["err"] = self.access(t, op["addr"], False, 0)
             return
         op = self.apb_current
@@ -1253,7 +1232,6 @@ class Model:
             if self.stalls(op["addr"] & 0xFFC, t):
                 op["stalled"] = True
                 return
-            self.check_loose(t, op)
             op["rdata"], op["err"] = self.access(t, op["addr"], True, op["data"])
         op["done"] = t
         self.apb_current = None
