@@ -118,6 +118,13 @@ Each figure was measured by the make target in its row on the default build (N_M
 | float encoder against onnxruntime, worst relative difference | <= 1e-4 | 0 | `make test` (dv/model test_float_matches_onnxruntime) |
 | lane words differing from the model with one upset per crossing and one single-bit weight error per 64 crossings (2,100 upsets, 33 weight errors) | 0 | 0, SEU and SCRUB_FIX counters equal to the injections | `make test` (top:tmr_upsets) |
 | longest time between two scrubs of one weight word | < 256 crossings | 145 crossings (one pass every 1,304 cycles, checked through SCRUB_PASS reads) | `make test` (top:tmr_upsets) |
+| L from 6 to 16 (default 8), and L changed under traffic | every record at its L | pass | `make test` (top:enc_latency_6, top:enc_latency_16, top:latency_8_to_6, top:latency_6_to_16) |
+| encoder rate: three modules through conv (144 MACs per cycle) and dense (256 MACs per cycle) in each nine-cycle crossing | every latent of every module equal to the model | pass | `make test` (top:enc_showers, top:full_scale) |
+| top-N with N from 1 to 12 | every record equal to the model | pass, N = 1 and N = 12 among the cover points | `make test` (top:topn), `make coverage` |
+| over-committing configuration refused at the swap, old one kept | refused | pass | `make test` (top:refused_swaps, top:stall_refused_bank) |
+| double-bit weight error zeroes that crossing's latents and sets an error bit | zero latents, bit set, no other change | pass | `make test` (top:double_bit, top:scrub_double) |
+| corner cases: BCR in flight, bank swap while dense holds a crossing, every cell at full scale, quotas changed under flood, a module realigning while the others run | equal to the model | pass | `make test` (top:bcr_in_flight, top:bank_swap_dense, top:full_scale, top:thr_flood_quota, top:link_errors, top:realign_word_cycle) |
+| reset in mid-traffic, and an APB access in the first cycle after reset ends | equal to the model | pass | `make test` (top:reset_mid_traffic, top:apb_after_reset, top:reset_stalled_access) |
 | RTL line and branch coverage over the top-level cases (66 cases, top:fixed_latency_100k runs without coverage) | >= 90% | 100.0% of 1,220 lines, 100.0% of 1,178 branches (14 excluded lines, each with its reason in dv/coverage_exclusions.txt) | `make coverage` |
 | test plan cover points hit | all | 24 of 24 | `make coverage` |
 | mutants killed | 30, at most 2 waived | 27 killed, 2 proved equivalent with eqy (`make mutants-equiv`), 1 waived with its reason (dv/mutants/mutants.tsv) | `make mutants` |
