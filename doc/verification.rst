@@ -128,6 +128,7 @@ Beyond the ``L``, ``Z``, ``A``, ``E``, ``I`` and ``C`` lines, every case checks 
 - The lane words of an ``L`` crossing are held with ``o_lane_strobe`` low until the next boundary, a relock or a reset edge. After a reset edge the lanes must stay zero until the next boundary.
 - An APB access that meets no reset completes within 36 cycles of its setup phase.
 
+An APB operation of the stimulus without an ``E`` line is an error in the case files, and the testbench fails the case before it starts.
 An ``E`` line is compared only when the setup phase of its operation is where the model puts it, which is the operation's own time or the cycle after the ``E`` cycle of the operation before, whichever is later.
 An operation that an earlier one has moved by completing in another cycle is counted on the closing ``NOTE`` line and not compared, so one late access gives one mismatch.
 
@@ -360,7 +361,8 @@ The T, K, O and M lines of ``expect.txt`` carry records, slot maps and flood fig
 Every lane word is already compared here, so these lines are only checked for their form.
 The script refuses a case with ``U`` or ``V`` commands, which need the bind files of the RTL testbench, and a case generated for other parameters than the netlist.
 We validated the testbench by running it with Verilator around the RTL, where it passes the 37 cases for N_MODULES 3 and N_LANES 7 that have no ``U`` or ``V`` commands, and by changing a lane word, a read value and an interrupt level in ``expect.txt``, each of which it reports.
-The ``E`` line check was added later. It has been compiled with Icarus against a stand-in with the ports of ``vae_top`` and run there on the ``smoke`` case, with one ``E`` line changed, which it reports, but it has not been run on a netlist.
+The ``E`` line check was added later. With Verilator around the RTL it passes ``topn`` with every ``E`` line compared.
+It has also been compiled with Icarus against stand-ins with the ports of ``vae_top`` and run there on the ``smoke`` case with its lane checks off, where it reports a changed ``E`` line and a missing one.
 
 The case runs on two copies of the netlist.
 For ``gate:case_topn`` ``run_gate.py`` swaps every ``DFFHQx4`` flop for a wrapper from ``dv/gate/vae_gate_powerup.sv``, which keeps the ASAP7 flop model and loads 0 or 1 (drawn from ``--seed``) at the first clock edge, as the RTL testbench starts its flops at random values.

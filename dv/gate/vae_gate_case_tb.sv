@@ -145,7 +145,6 @@ module vae_gate_case_tb #(
   int unsigned words_compared;
   int unsigned apb_compared;
   int unsigned apb_cycles_compared;
-  int unsigned apb_cycles_open;
   int unsigned apb_cycles_moved;
   int unsigned mismatches;
   int unsigned tb_errors;
@@ -583,6 +582,8 @@ module vae_gate_case_tb #(
     for (int k = 0; k <= last_crossing; k++)
       if (has_lanes_check[k] != 0 && expect_kind[k] != EXPECT_LANES)
         tb_error($sformatf("O or K line for crossing %0d, which has no L line", k));
+    for (int i = 0; i < apb_issued; i++)
+      if (!expect_apb_timed[i]) tb_error($sformatf("APB operation %0d has no E line", i));
     place_boundaries();
   endfunction
 
@@ -730,9 +731,7 @@ module vae_gate_case_tb #(
     if ((rdata & expect_apb_mask[index]) !== expect_apb_data[index])
       mismatch($sformatf("APB operation %0d: PRDATA %08h, expected %08h under mask %08h", index, rdata,
                          expect_apb_data[index], expect_apb_mask[index]));
-    if (!expect_apb_timed[index]) begin
-      apb_cycles_open++;
-    end else if (setup != expected_setup(index)) begin
+    if (setup != expected_setup(index)) begin
       apb_cycles_moved++;
     end else begin
       apb_cycles_compared++;
@@ -753,7 +752,7 @@ module vae_gate_case_tb #(
     longint setup;
     longint free;
     setup = apb_start[index];
-    if (index > 0 && expect_apb_timed[index-1]) begin
+    if (index > 0) begin
       free = expect_apb_done[index-1] + longint'(PREROLL_CYCLES) + 1;
       if (free > setup) setup = free;
     end
@@ -892,8 +891,8 @@ module vae_gate_case_tb #(
       end
     end
     if (relocks_compared != 0) $display("NOTE %0d relock boundaries checked", relocks_compared);
-    $display("NOTE %0d APB completion cycles compared, %0d without an E line, %0d moved by an earlier access",
-             apb_cycles_compared, apb_cycles_open, apb_cycles_moved);
+    $display("NOTE %0d APB completion cycles compared, %0d moved by an earlier access", apb_cycles_compared,
+             apb_cycles_moved);
     if (derived_lines != 0)
       $display("NOTE %0d T, K, O and M lines are covered by the lane word comparison", derived_lines);
 

@@ -154,7 +154,6 @@ module vae_tb
   int unsigned words_compared;
   int unsigned apb_compared;
   int unsigned apb_cycles_compared;
-  int unsigned apb_cycles_open;
   int unsigned apb_cycles_moved;
   int unsigned records_compared;
   int unsigned mismatches;
@@ -624,6 +623,8 @@ module vae_tb
       if (expect_kind[k] != EXPECT_LANES)
         tb_error($sformatf("K line for crossing %0d, which has no L line", k));
     end
+    for (int i = 0; i < apb_issued; i++)
+      if (!expect_apb_done.exists(i)) tb_error($sformatf("APB operation %0d has no E line", i));
   endfunction
 
   // Each L, Z or D line starts its mode at the lane phase of its crossing,
@@ -994,9 +995,7 @@ module vae_tb
         mismatch($sformatf("APB operation %0d: PRDATA %08h, expected %08h under mask %08h",
                            result.index, result.rdata, expect_apb_data[result.index],
                            expect_apb_mask[result.index]));
-      if (!expect_apb_done.exists(result.index)) begin
-        apb_cycles_open++;
-      end else if (result.setup != expected_setup(result.index)) begin
+      if (result.setup != expected_setup(result.index)) begin
         apb_cycles_moved++;
       end else begin
         longint seen = result.done - longint'(PREROLL_CYCLES);
@@ -1012,11 +1011,10 @@ module vae_tb
 
   // The E lines hold only where the setup phase is the model's, so an access
   // that an earlier late one has pushed back is counted apart and not
-  // reported again. An operation without an E line never delays the next
-  // one in the model, or that one would have no E line either.
+  // reported again.
   function automatic longint expected_setup(int index);
     longint setup = apb_start_of[index];
-    if (index > 0 && expect_apb_done.exists(index - 1)) begin
+    if (index > 0) begin
       longint free = expect_apb_done[index-1] + longint'(PREROLL_CYCLES) + 1;
       if (free > setup) setup = free;
     end
@@ -1160,8 +1158,8 @@ module vae_tb
       end
     end
     if (relocks_compared != 0) $display("NOTE %0d relock boundaries checked", relocks_compared);
-    $display("NOTE %0d APB completion cycles compared, %0d without an E line, %0d moved by an earlier access",
-             apb_cycles_compared, apb_cycles_open, apb_cycles_moved);
+    $display("NOTE %0d APB completion cycles compared, %0d moved by an earlier access", apb_cycles_compared,
+             apb_cycles_moved);
     if (records_compared != 0 || records_cut != 0)
       $display("NOTE receiver: %0d records compared, %0d cut by a flagged truncation", records_compared,
                records_cut);
