@@ -128,7 +128,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | RTL line and branch coverage over the top-level cases (66 cases, top:fixed_latency_100k runs without coverage) | >= 90% | 100.0% of 1,220 lines, 100.0% of 1,178 branches (14 excluded lines, each with its reason in dv/coverage_exclusions.txt) | `make coverage` |
 | test plan cover points hit | all | 24 of 24 | `make coverage` |
 | mutants killed | 30, at most 2 waived | 27 killed, 2 proved equivalent with eqy (`make mutants-equiv`), 1 waived with its reason (dv/mutants/mutants.tsv) | `make mutants` |
-| setup slack at 2778 ps, slow corner (WC) | >= 0 | +276.5 ps, 0 failing endpoints, worst from the strobe port register through the timer's phase multiplexer into the allocator's DRR registers in u_sched; +519.5 ps from the inputs | `make synth` |
+| setup slack at 2778 ps, slow corner (WC) | >= 0 | +271.3 ps, 0 failing endpoints, worst from the strobe port register through the timer's phase multiplexer into the allocator's DRR registers in u_sched; +519.5 ps from the inputs | `make synth` |
 | hold slack at the fast corner (BC), before clock-tree synthesis | >= 0 | +16.7 ps | `make synth` |
 | triplicated registers that keep their three copies | all | 281 of 281 (11,740 flops per copy) | `make synth` |
 | worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 10 runs that finished (table under Layout); cfg_wbank_dense stopped twice in clock-tree synthesis with hold at -119.7 ps at best before its wrapper was changed | `make pnr UNIT=name` |
@@ -136,20 +136,20 @@ Each figure was measured by the make target in its row on the default build (N_M
 | units laid out and passing | all seven | timer with health, input, conv and select whole, dense by its latent-column slice, sched by two of its four slices (sched_ring, sched_format), cfg by its three logic slices (cfg_apb, cfg_settings, cfg_swap); the slices sched_tbuf and sched_alloc and the weight-bank slices cfg_wbank_group, cfg_wbank_set and cfg_wbank_dense not yet (`feature:pnr`) | `make pnr` |
 | proofs | all pass, depth stated | 7 pass: tmr_voter, bank_swap, sched_slots, sched_guarantee and sched_scan complete by k-induction; sched_region and sched_words complete with four descriptor slots and bounded at 27 and 36 cycles with sixteen (see [Proofs](doc/formal.rst) and `weakness:bounded-proofs`); `make formal-deep` to 90 cycles did not finish | `make formal` |
 
-The `make synth` rows come from a run with the eight units kept as hierarchy on commit 9fee9e6 (705,002 cells, 94,072 flops, 96,249 um2, 1 h 07 min for the whole target on the shared machine). Since then the APB read-data register has gained a reset, and three assertions of select and one of sched are disabled in reset or in the flush cycle, which synthesis does not read. `make synth` on the newer RTL was started three times on 2026-12-21 and stopped each time in synthesis to free memory for the conv layout, so it has no result.
-Its worst setup paths now end in the allocator's DRR registers, because the allocator's scan and counts were rebuilt as trees. The run before it, on commit d0738cd, met setup by +4.0 ps on the path into the allocator scan (`weakness:timing-margin`).
+The `make synth` rows come from a run with the eight units kept as hierarchy on commit 7cc1ffd, whose RTL and syn/ files are those of this release (716,814 cells, 94,072 flops, 96,664 um2, 1 h 40 min for the whole target on 2026-12-21 beside three layouts and the sweep, 3.2 GB peak).
+The worst setup paths end in the allocator's DRR registers, because the allocator's scan and counts are built as trees. A run on commit d0738cd, before that change, met setup by only +4.0 ps on the path into the allocator scan (`weakness:timing-margin`).
 
 | unit | cells | area (um2) | flops | triplicated flops | worst setup slack at WC (ps) | worst hold slack at BC (ps) |
 |---|---|---|---|---|---|---|
-| u_timer | 794 | 125.2 | 168 | 168 | +1530.1 | +55.2 |
+| u_timer | 794 | 125.2 | 168 | 168 | +1490.8 | +55.2 |
 | u_input | 66,799 | 9,580.5 | 11,215 | 987 | +519.5 | +29.8 |
 | u_conv | 54,900 | 7,263.3 | 4,625 | 1,005 | +1547.9 | +16.7 |
 | u_dense | 101,007 | 13,035.6 | 7,010 | 1,206 | +1505.0 | +16.7 |
 | u_select | 20,048 | 2,955.2 | 3,332 | 1,365 | +1449.7 | +16.7 |
-| u_sched | 280,678 | 37,937.9 | 40,969 | 21,201 | +276.5 | +30.8 |
-| u_cfg | 176,070 | 24,562.5 | 25,532 | 8,067 | +1071.0 | +31.5 |
-| u_health | 4,684 | 785.3 | 1,215 | 1,215 | +778.4 | +46.1 |
-| top level | 22 | 3.7 | 6 | 6 | +907.4 | +27.8 |
+| u_sched | 282,121 | 38,085.7 | 40,969 | 21,201 | +271.3 | +30.8 |
+| u_cfg | 186,439 | 24,830.0 | 25,532 | 8,067 | +1087.5 | +31.0 |
+| u_health | 4,684 | 785.3 | 1,215 | 1,215 | +749.6 | +46.1 |
+| top level | 22 | 3.7 | 6 | 6 | +893.3 | +27.8 |
 
 The gate-level checks of `make pnr UNIT=gate` were last run on 2026-12-20 on the 738,891-cell netlist of the `make synth` run on commit d0738cd and on the 731,406-cell netlist of the run before it. They have not been run on the netlist of commit 9fee9e6 or on later RTL, because the Icarus build of a full netlist takes about 8.5 GB and a layout was running each time. In Icarus both netlists leave reset from X with every control output known and the lanes at zero, and both pass the `topn` top-level case against the reference model with their flops started at 0 or 1 (about 23 minutes of simulation each). With the flops started at X the case fails on a BX bit that the three-valued simulation cannot resolve (`gate:case_topn_x` under Known issues).
 
