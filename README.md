@@ -191,6 +191,7 @@ A unit laid out alone sees its inputs launched from an ideal clock edge while it
 | input | vae_input, N_MODULES 1 | 1ef9629 | 36,554 / 40,495 | 5,367.6 | 43.7% | +31.0 / +1,024.5 | +78.0 / +26.1 | 0 | 0 | 4,734 | 1 h 37 min, 12.1 GB peak | pass |
 | sched_ring | vae_ring, N_MODULES 1 | 1ef9629 | 33,750 / 36,972 | 5,307.5 | 43.6% | +24.3 / +506.4 | +109.9 / +43.4 | 0 | 0 | 924 | 1 h 51 min, 12.6 GB peak | pass |
 | conv | vae_conv | 1f1ec9e | 55,260 / 66,087 | 8,237.2 | 45.3% | +518.3 / +1,210.9 | +36.5 / +5.3 | 0 | 0 | 11,591 | 2 h 47 min with six threads, 18.5 GB peak in detailed routing | pass |
+| cfg_wbank_set | vae_wbank_set, the conv, bias and shift words of one bank | 7cc1ffd | 10,934 / 10,552 | 1,541.9 | 40.5% | +233.4 / +673.5 | +56.2 / +21.5 | 0 | 0 | 215 | 1 h 58 min with two threads beside two layouts, a synthesis and the sweep, 4.5 GB peak | pass |
 
 The first cfg_apb run stopped in I/O placement because its 1,410 ports outnumbered the pin sites of a die at 40% utilization, so cfg_apb is laid out at 30%.
 The first dense_column run stopped in clock-tree synthesis, where the hold repair reached the default buffer limit with 1,025 endpoints still failing, and that led to syn/pnr_hold.tcl.
