@@ -168,7 +168,8 @@ Their cell and flop counts come from the synthesis step of `make pnr UNIT=name`,
 | | cfg_settings | vae_mod_settings, MODULE_INDEX 0, N_LANES 4 | 8,789 | 2,538 |
 | | cfg_wbank | vae_wbank, both weight banks, too large to lay out | 124,739 | 17,529 |
 | | cfg_wbank_group | vae_wbank_words, BASE 0, WORDS 48, one of the six groups of 48 dense slice words | 17,233 | 1,872 |
-| | cfg_wbank_set | vae_wbank_set, the conv, bias and shift words of one bank with their decoders | 10,934 | 1,297 |
+| | sched_tbuf | vae_tbuf, N_MODULES 1 | 7cc1ffd | 30,586 / 34,943 | 5,228.4 | 44.4% | +76.9 / +608.0 | +83.9 / +31.4 | 0 | 0 | 3,992 | 2 h 08 min with four threads beside a layout, a synthesis and the sweep, 11.9 GB peak in detailed routing | pass |
+| cfg_wbank_set | vae_wbank_set, the conv, bias and shift words of one bank with their decoders | 10,934 | 1,297 |
 | | cfg_wbank_dense | vae_wbank_dense_slice (syn/vae_wbank_dense_slice.sv), the dense slice read behind one group of 48 bank words that is written through one codeword port, utilization 30% | 22,843 | 5,330 |
 
 sched_alloc meets setup with +623.3 ps at WC and hold with +13.7 ps at BC before layout (OpenSTA run by hand on the netlist of the synthesis step of `make pnr UNIT=sched_alloc`). cfg_wbank_dense counted 14,192 cells and 3,458 flops without its wrapper. OpenSTA on the netlist of the synthesis step of the new wrapper (run by hand, ideal clock) gives +1,493.0 ps setup at WC and +17.2 ps hold at BC, and only the 48 bits of the write port reach flops from inputs. The slices not yet laid out, and the two runs of cfg_wbank_dense that stopped in clock-tree synthesis, are listed under `feature:pnr`.
