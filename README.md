@@ -82,10 +82,9 @@ For this reason the coverage figures do not include that case.
 
 ### Parameter sweep
 
-`make sweep` was last run whole on 2026-12-20 with `JOBS=4`, on the RTL of commit 26da9ac, and the table below is from that run. It does not cover the later RTL changes (the swap boundary of a stopped timer, the weight banks split into submodules, the allocator's sums rebuilt as trees, the reset of the APB read-data register and three select assertions disabled in reset) or the testbench's check of APB completion cycles.
-A later run on commit 1f1ec9e (2026-12-21, `JOBS=2`) passed lint and elab for all 15 pairs and was stopped in its cases to free the machine for a layout, so its cases have no result.
-Every build passed elab and its case (top:sweep_mM_lL).
-The copy lacked the new Verible flags file, so its lint step failed there, and lint was run again for every pair with `make lint N_MODULES=M N_LANES=L` on the landed tree, where it passed.
+`make sweep` was last run whole on 2026-12-21 with `JOBS=2` on commit 7cc1ffd, whose RTL is the RTL of this release (2 h 13 min at low priority beside layouts and a synthesis).
+Every build passed lint, elab and its case (top:sweep_mM_lL).
+The later commits change the model's truncation counting cycles and make the testbench fail an APB operation without an `E` line, and they do not change the RTL or the sweep cases' expectations.
 
 | build | lint | elab | case | result |
 |---|---|---|---|---|
