@@ -150,7 +150,7 @@ The worst setup paths end in the allocator's DRR registers, because the allocato
 | u_health | 4,684 | 785.3 | 1,215 | 1,215 | +749.6 | +46.1 |
 | top level | 22 | 3.7 | 6 | 6 | +893.3 | +27.8 |
 
-The gate-level checks of `make pnr UNIT=gate` were last run on 2026-12-20 on the 738,891-cell netlist of the `make synth` run on commit d0738cd and on the 731,406-cell netlist of the run before it. They have not been run on the netlist of commit 9fee9e6 or on later RTL, because the Icarus build of a full netlist takes about 8.5 GB and a layout was running each time. In Icarus both netlists leave reset from X with every control output known and the lanes at zero, and both pass the `topn` top-level case against the reference model with their flops started at 0 or 1 (about 23 minutes of simulation each). With the flops started at X the case fails on a BX bit that the three-valued simulation cannot resolve (`gate:case_topn_x` under Known issues).
+The gate-level checks of `make pnr UNIT=gate` were last run on 2026-12-21 on the 716,814-cell netlist of the `make synth` run on commit 7cc1ffd, the netlist of this release (29 min for the target, 8.3 GB peak in the Icarus builds). In Icarus the netlist leaves reset from X with every control output known and the lanes at zero, with the inputs held and with random inputs (gate:reset_held, gate:reset_random, 200 cycles after reset each). It passes the `topn` top-level case against the reference model with its flops started at 0 or 1 (gate:case_topn, 240 crossings, 1,680 lane words and 211 APB results and completion cycles, 25 min of simulation). With the flops started at X the case fails on a BX bit that the three-valued simulation cannot resolve (`gate:case_topn_x` under Known issues).
 
 Sched, dense and cfg are too large to lay out whole on this machine, so the whole units will not be laid out, and each is covered by slices instead.
 Their cell and flop counts come from the synthesis step of `make pnr UNIT=name`, which synthesizes the slice alone and flat.
