@@ -80,10 +80,6 @@ UNIT_PARAMS_cfg_wbank_group = BASE 0 WORDS 48
 UNIT_CORE_UTILIZATION_cfg_apb = 30
 # cfg_wbank_dense (1,636 ports) fits the default die now, but keeps 30% until its wrapper passes.
 UNIT_CORE_UTILIZATION_cfg_wbank_dense = 30
-# sched_alloc's scan and count trees left global routing congested at 40% and density 0.55
-# (overflow 7,334 after 30 iterations), so its cells are spread out.
-UNIT_CORE_UTILIZATION_sched_alloc = 30
-UNIT_PLACE_DENSITY_sched_alloc = 0.40
 
 ifneq ($(UNIT),)
 ifeq ($(UNIT_TOP_$(UNIT)),)
@@ -99,9 +95,6 @@ export SYNTH_KEEP_MODULES =
 export VAE_TIME_RESET = 1
 ifneq ($(UNIT_CORE_UTILIZATION_$(UNIT)),)
 export CORE_UTILIZATION = $(UNIT_CORE_UTILIZATION_$(UNIT))
-endif
-ifneq ($(UNIT_PLACE_DENSITY_$(UNIT)),)
-export PLACE_DENSITY = $(UNIT_PLACE_DENSITY_$(UNIT))
 endif
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/pnr_final.tcl
 export PRE_CTS_TCL = $(SYN_DIR)/pnr_hold.tcl

@@ -1,4 +1,4 @@
-// Allocator with the queue state of the threshold buffer registered in front, for layout.
+// Allocator behind the threshold buffer's queue state, loaded through a narrow port, for layout.
 module vae_alloc_slice
   import vae_pkg::*;
 #(
@@ -7,15 +7,19 @@ module vae_alloc_slice
 ) (
     input  logic                                                           i_clk,
     input  logic                                                           i_rst_n,
+    input  logic                                                           i_load,
+    input  logic                                                           i_load_pointers,
+    input  logic      [    MOD_W-1:0]                                      i_load_mod,
+    input  logic      [   DESC_W-1:0]                                      i_load_index,
+    input  th_desc_t                                                       i_load_desc,
+    input  logic      [    SUM_W-1:0]                                      i_load_sum,
+    input  logic      [  QUEUE_W-1:0]                                      i_load_head,
+    input  logic      [  QUEUE_W-1:0]                                      i_load_tail,
     input  logic                                                           i_run,
     input  logic      [  PHASE_W-1:0]                                      i_phase,
     input  crossing_t                                                      i_crossing,
     input  logic                                                           i_flush,
     input  out_cfg_t  [N_MODULES-1:0]                                      i_out_cfg,
-    input  th_desc_t  [N_MODULES-1:0][DESCRIPTORS-1:0]                     i_desc,
-    input  logic      [N_MODULES-1:0][DESCRIPTORS-1:0][         SUM_W-1:0] i_desc_sum,
-    input  logic      [N_MODULES-1:0][    QUEUE_W-1:0]                     i_head,
-    input  logic      [N_MODULES-1:0][    QUEUE_W-1:0]                     i_tail,
     input  logic      [N_MODULES-1:0]                                      i_write_drop,
     output logic      [    MOD_W-1:0]                                      o_read_mod,
     output logic      [ REGION_W-1:0]                                      o_read_start,
@@ -34,10 +38,11 @@ module vae_alloc_slice
 );
 
   // QUEUE STATE
-  // These registers stand for the descriptor, sum and pointer registers of vae_tbuf, which drive
-  // these inputs directly inside vae_sched, so the scan and the truncation count start at a flop
-  // as they do in the design. The other ports meet logic on the far side and keep the port
-  // budgets of the SDC.
+  // These registers stand for the descriptor, sum and pointer registers of vae_tbuf, so the scan
+  // and the truncation count start at a flop as they do in the design. They are loaded one
+  // descriptor at a time, because wide input ports straight into these flops needed thousands of
+  // hold buffers in layout. The other ports meet logic on the far side and keep the port budgets
+  // of the SDC.
   th_desc_t [N_MODULES-1:0][DESCRIPTORS-1:0] desc_r;
   logic [N_MODULES-1:0][DESCRIPTORS-1:0][SUM_W-1:0] desc_sum_r;  // no reset, as in vae_tbuf
   logic [N_MODULES-1:0][QUEUE_W-1:0] head_r;
@@ -49,14 +54,20 @@ module vae_alloc_slice
       head_r <= '0;
       tail_r <= '0;
     end else begin
-      desc_r <= i_desc;
-      head_r <= i_head;
-      tail_r <= i_tail;
+      for (int m = 0; m < N_MODULES; m++) begin
+        if (i_load && (i_load_mod == MOD_W'(m))) desc_r[m][i_load_index] <= i_load_desc;
+        if (i_load_pointers && (i_load_mod == MOD_W'(m))) begin
+          head_r[m] <= i_load_head;
+          tail_r[m] <= i_load_tail;
+        end
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    desc_sum_r <= i_desc_sum;
+    for (int m = 0; m < N_MODULES; m++) begin
+      if (i_load && (i_load_mod == MOD_W'(m))) desc_sum_r[m][i_load_index] <= i_load_sum;
+    end
   end
 
   // ALLOCATOR
@@ -93,6 +104,11 @@ module vae_alloc_slice
   );
 
   // ASSERTIONS
+  // A load for a module past N_MODULES would be dropped without notice.
+  a_load_mod :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_load || i_load_pointers) |-> (32'(i_load_mod) < N_MODULES));
+
   for (genvar m = 0; m < N_MODULES; m++) begin : g_check
     a_queue_bound :
     assert property (@(posedge i_clk) !i_rst_n || ((tail_r[m] - head_r[m]) <= QUEUE_W'(DESCRIPTORS)));
