@@ -54,11 +54,36 @@ Control state is triplicated and the encoder weights sit in SECDED-protected ban
 
 The ports and registers are specified in the [Veronica-AE interface specification](doc/interface.rst), and the C register header is [sw/vae_regs.h](sw/vae_regs.h).
 
+## Release 1.0
+
+This README describes release 1.0 of the concentrator (2026-12-21).
+Its RTL is the RTL of commit 7cc1ffd, and the later commits change only the model, the testbenches, the sched_alloc layout wrapper and the documents.
+The figures are in the results table under Measured results, each with the make target that measured it.
+
+The release passed:
+
+- `make ci` on a clean clone with an empty HOME (see Running), with every model test, unit script, top-level case, proof and mutant
+- every target of the requirements in the results table, except those listed below
+- `make synth` of the full default design on the release RTL, with no failing endpoint at 2778 ps at WC and BC before placement and every triplicated register keeping its three copies
+- the gate-level checks on that netlist, which leaves reset from X with every control output known and passes the `topn` case against the model
+- `make sweep` on the release RTL, with all 15 builds of N_MODULES 1 to 3 and N_LANES 4 to 8
+- `make pnr` for 13 units and slices, each with every net routed, no router DRC violation and no negative setup or hold slack at WC and BC (timer with health, input, conv, select, dense_column, sched_ring, sched_tbuf, sched_format, cfg_apb, cfg_settings, cfg_swap, cfg_wbank_set, cfg_wbank_dense)
+
+The release did not pass:
+
+- `make pnr` for the sched_alloc slice, whose two runs failed on the hold buffering of its wrapper's input registers, in global routing and in clock-tree synthesis. The wrapper has been changed since and not laid out (`target:pnr-sched-alloc`).
+- `make pnr` for the cfg_wbank_group slice, which has no result because its run had not finished detailed routing at the end of the session (`target:pnr-cfg-wbank-group`).
+- The units dense, sched and cfg were not laid out whole, because each is past what this machine can route even at its smallest size. They are laid out as slices, and some of their logic is in no slice (`weakness:pnr-slices`).
+- The `topn` case on the synthesized netlist fails with every flop started at X, because a three-valued simulation cannot resolve one BX bit that resets for either value of its voted copy (`gate:case_topn_x`). No routed netlist has been simulated.
+- Two scheduler proofs, sched_region and sched_words, are complete with four descriptor slots but bounded at 27 and 36 cycles with sixteen, the size of the design (`weakness:bounded-proofs`).
+- The CI time aim of half an hour: 43.5 minutes with `JOBS=6` on the 8-core machine beside two layouts, and about an hour estimated for two cores (`weakness:ci-two-cores`).
+- No top-level case makes the latency watchdog count, because no stimulus that the specification allows makes a record late or missing (`weakness:watchdog-top-level`).
+
 ## Running
 
 The test command is `make ci`, which runs `lint`, `elab`, `test`, `formal`, `mutants` and `coverage`.
 `.ci/run` installs the Python packages (numpy, pytest, onnx, onnxruntime) into a virtual environment and runs it.
-One run on a clean clone of commit a2aebe9 with an empty HOME and `JOBS=6` passed in 45.8 minutes on the 8-core machine, beside a layout with six threads for its first 45 minutes: 45 model tests, 9 unit scripts, 67 top-level cases, 7 proofs and 27 mutants killed. The later commits change documents only.
+One run on a clean clone of commit b054711 with an empty HOME and `JOBS=6` passed in 43.5 minutes on the 8-core machine, beside two layouts with five threads in all: 50 model tests, 9 unit scripts, 71 top-level cases, 7 proofs and 27 mutants killed, with 100.0% of 1,220 lines and 100.0% of 1,178 branches covered and 24 of 24 cover points hit. The later commits change the sched_alloc layout wrapper and settings, which only `make pnr` reads, and documents.
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices and Bitwuzla, Verible, and Python 3.11 must be on PATH.
 
 The top-level cases share one pool of `JOBS` slots (default `nproc`), and each case starts as soon as its stimulus and its build are ready.
@@ -124,15 +149,21 @@ Each figure was measured by the make target in its row on the default build (N_M
 | double-bit weight error zeroes that crossing's latents and sets an error bit | zero latents, bit set, no other change | pass | `make test` (top:double_bit, top:scrub_double) |
 | corner cases: BCR in flight, bank swap while dense holds a crossing, every cell at full scale, quotas changed under flood, a module realigning while the others run | equal to the model | pass | `make test` (top:bcr_in_flight, top:bank_swap_dense, top:full_scale, top:thr_flood_quota, top:link_errors, top:realign_word_cycle) |
 | reset in mid-traffic, and an APB access in the first cycle after reset ends | equal to the model | pass | `make test` (top:reset_mid_traffic, top:apb_after_reset, top:reset_stalled_access) |
-| RTL line and branch coverage over the top-level cases (66 cases, top:fixed_latency_100k runs without coverage) | >= 90% | 100.0% of 1,220 lines, 100.0% of 1,178 branches (14 excluded lines, each with its reason in dv/coverage_exclusions.txt) | `make coverage` |
+| RTL line and branch coverage over the top-level cases (70 cases, top:fixed_latency_100k runs without coverage) | >= 90% | 100.0% of 1,220 lines, 100.0% of 1,178 branches (14 excluded lines, each with its reason in dv/coverage_exclusions.txt) | `make coverage` |
 | test plan cover points hit | all | 24 of 24 | `make coverage` |
 | mutants killed | 30, at most 2 waived | 27 killed, 2 proved equivalent with eqy (`make mutants-equiv`), 1 waived with its reason (dv/mutants/mutants.tsv) | `make mutants` |
+| Verilator -Wall and slang on each shipped build, every waiver with a reason | clean | clean on the default build (one Verilator waiver and one slang flag, each with its reason) and on all 15 sweep builds | `make lint`, `make sweep` |
+| latches, combinational loops, undriven and multiply driven nets | none | none on the default build and on all 15 sweep builds | `make elab`, `make sweep` |
+| N_MODULES 1 to 3 and N_LANES 4 to 8 | every build passes | 15 of 15 (table under Parameter sweep) | `make sweep` |
+| CI run time on a clean clone | half an hour | 43.5 min with `JOBS=6` on the 8-core machine beside two layouts (`weakness:ci-two-cores`) | `.ci/run` (`make ci`) |
 | setup slack at 2778 ps, slow corner (WC) | >= 0 | +271.3 ps, 0 failing endpoints, worst from the strobe port register through the timer's phase multiplexer into the allocator's DRR registers in u_sched; +519.5 ps from the inputs | `make synth` |
 | hold slack at the fast corner (BC), before clock-tree synthesis | >= 0 | +16.7 ps | `make synth` |
 | triplicated registers that keep their three copies | all | 281 of 281 (11,740 flops per copy) | `make synth` |
-| worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 10 runs that finished (table under Layout); cfg_wbank_dense stopped twice in clock-tree synthesis with hold at -119.7 ps at best before its wrapper was changed | `make pnr UNIT=name` |
-| unrouted nets and router DRC violations, each unit or slice laid out | 0 | 0 unrouted and 0 DRC in all 10 | `make pnr UNIT=name` |
-| units laid out and passing | all seven | timer with health, input, conv and select whole, dense by its latent-column slice, sched by two of its four slices (sched_ring, sched_format), cfg by its three logic slices (cfg_apb, cfg_settings, cfg_swap); the slices sched_tbuf and sched_alloc and the weight-bank slices cfg_wbank_group, cfg_wbank_set and cfg_wbank_dense not yet (`feature:pnr`) | `make pnr` |
+| synthesized netlist against the model in one top-level case, in Icarus with the ASAP7 cell models | pass | gate:case_topn passes with the flops started at 0 or 1; with the flops at X it fails (`gate:case_topn_x`) | `make pnr UNIT=gate` |
+| synthesized netlist started from X leaves reset with every control output known and the lanes at zero | pass | gate:reset_held and gate:reset_random pass | `make pnr UNIT=gate` |
+| worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 13 runs that passed (table under Layout); sched_alloc missed it in two runs (`target:pnr-sched-alloc`), and cfg_wbank_group has no result (`target:pnr-cfg-wbank-group`) | `make pnr UNIT=name` |
+| unrouted nets and router DRC violations, each unit or slice laid out | 0 | 0 unrouted and 0 DRC in all 13 | `make pnr UNIT=name` |
+| units laid out and passing | all seven | timer with health, input, conv and select whole, dense by its latent-column slice, sched by three of its four slices (sched_ring, sched_tbuf, sched_format) and not by sched_alloc (`target:pnr-sched-alloc`), cfg by cfg_apb, cfg_settings, cfg_swap, cfg_wbank_set and cfg_wbank_dense, with no result yet for cfg_wbank_group (`target:pnr-cfg-wbank-group`); some logic of dense, sched and cfg is in no slice (`weakness:pnr-slices`) | `make pnr` |
 | proofs | all pass, depth stated | 7 pass: tmr_voter, bank_swap, sched_slots, sched_guarantee and sched_scan complete by k-induction; sched_region and sched_words complete with four descriptor slots and bounded at 27 and 36 cycles with sixteen (see [Proofs](doc/formal.rst) and `weakness:bounded-proofs`); `make formal-deep` to 90 cycles did not finish | `make formal` |
 
 The `make synth` rows come from a run with the eight units kept as hierarchy on commit 7cc1ffd, whose RTL and syn/ files are those of this release (716,814 cells, 94,072 flops, 96,664 um2, 1 h 40 min for the whole target on 2026-12-21 beside three layouts and the sweep, 3.2 GB peak).
@@ -159,7 +190,7 @@ Their cell and flop counts come from the synthesis step of `make pnr UNIT=name`,
 |---|---|---|---|---|
 | sched (88,330 at N_MODULES 1, N_LANES 4) | sched_ring | vae_ring, N_MODULES 1 | 33,750 | 6,496 |
 | | sched_tbuf | vae_tbuf, N_MODULES 1 | 30,586 | 6,937 |
-| | sched_alloc | vae_alloc_slice (syn/vae_alloc_slice.sv), N_MODULES 1, N_LANES 4, vae_alloc with its queue inputs registered | 28,166 | 2,766 |
+| | sched_alloc | vae_alloc_slice (syn/vae_alloc_slice.sv), N_MODULES 1, N_LANES 4, vae_alloc behind its queue registers, which are loaded through a narrow port | 31,563 | 2,766 |
 | | sched_format | vae_format, N_MODULES 1, N_LANES 4 | 8,039 | 556 |
 | dense (100,025) | dense_column | vae_dense_slice (syn/vae_dense_slice.sv), COLUMN 0, one latent column of vae_dense | 10,545 | 1,820 |
 | cfg (181,623 at N_MODULES 1, N_LANES 4) | cfg_apb | vae_apb, N_MODULES 1, N_LANES 4 | 2,956 | 185 |
@@ -167,11 +198,10 @@ Their cell and flop counts come from the synthesis step of `make pnr UNIT=name`,
 | | cfg_settings | vae_mod_settings, MODULE_INDEX 0, N_LANES 4 | 8,789 | 2,538 |
 | | cfg_wbank | vae_wbank, both weight banks, too large to lay out | 124,739 | 17,529 |
 | | cfg_wbank_group | vae_wbank_words, BASE 0, WORDS 48, one of the six groups of 48 dense slice words | 17,233 | 1,872 |
-| | sched_tbuf | vae_tbuf, N_MODULES 1 | 7cc1ffd | 30,586 / 34,943 | 5,228.4 | 44.4% | +76.9 / +608.0 | +83.9 / +31.4 | 0 | 0 | 3,992 | 2 h 08 min with four threads beside a layout, a synthesis and the sweep, 11.9 GB peak in detailed routing | pass |
-| cfg_wbank_set | vae_wbank_set, the conv, bias and shift words of one bank with their decoders | 10,934 | 1,297 |
+| | cfg_wbank_set | vae_wbank_set, the conv, bias and shift words of one bank with their decoders | 10,934 | 1,297 |
 | | cfg_wbank_dense | vae_wbank_dense_slice (syn/vae_wbank_dense_slice.sv), the dense slice read behind one group of 48 bank words that is written through one codeword port, utilization 30% | 22,843 | 5,330 |
 
-sched_alloc meets setup with +623.3 ps at WC and hold with +13.7 ps at BC before layout (OpenSTA run by hand on the netlist of the synthesis step of `make pnr UNIT=sched_alloc`). cfg_wbank_dense counted 14,192 cells and 3,458 flops without its wrapper. OpenSTA on the netlist of the synthesis step of the new wrapper (run by hand, ideal clock) gives +1,493.0 ps setup at WC and +17.2 ps hold at BC, and only the 48 bits of the write port reach flops from inputs. The slices not yet laid out, and the two runs of cfg_wbank_dense that stopped in clock-tree synthesis, are listed under `feature:pnr`.
+sched_alloc meets setup with +672.7 ps at WC and hold with +32.7 ps at BC before layout (OpenSTA run by hand on the netlist of the synthesis step of `make pnr UNIT=sched_alloc`, ideal clock), and 96 input bits reach its queue registers. The wrapper before it fed the 1,258 queue register bits straight from ports (28,166 cells, +623.3 ps and +13.7 ps), and the two sched_alloc runs under Layout used that wrapper. cfg_wbank_dense counted 14,192 cells and 3,458 flops without its wrapper. OpenSTA on the netlist of the synthesis step of the new wrapper (run by hand, ideal clock) gives +1,493.0 ps setup at WC and +17.2 ps hold at BC, and only the 48 bits of the write port reach flops from inputs. The runs of each slice are described under Layout.
 
 ### Layout
 
@@ -191,15 +221,24 @@ A unit laid out alone sees its inputs launched from an ideal clock edge while it
 | input | vae_input, N_MODULES 1 | 1ef9629 | 36,554 / 40,495 | 5,367.6 | 43.7% | +31.0 / +1,024.5 | +78.0 / +26.1 | 0 | 0 | 4,734 | 1 h 37 min, 12.1 GB peak | pass |
 | sched_ring | vae_ring, N_MODULES 1 | 1ef9629 | 33,750 / 36,972 | 5,307.5 | 43.6% | +24.3 / +506.4 | +109.9 / +43.4 | 0 | 0 | 924 | 1 h 51 min, 12.6 GB peak | pass |
 | conv | vae_conv | 1f1ec9e | 55,260 / 66,087 | 8,237.2 | 45.3% | +518.3 / +1,210.9 | +36.5 / +5.3 | 0 | 0 | 11,591 | 2 h 47 min with six threads, 18.5 GB peak in detailed routing | pass |
+| sched_tbuf | vae_tbuf, N_MODULES 1 | 7cc1ffd | 30,586 / 34,943 | 5,228.4 | 44.4% | +76.9 / +608.0 | +83.9 / +31.4 | 0 | 0 | 3,992 | 2 h 08 min with four threads beside a layout, a synthesis and the sweep, 11.9 GB peak in detailed routing | pass |
 | cfg_wbank_set | vae_wbank_set, the conv, bias and shift words of one bank | 7cc1ffd | 10,934 / 10,552 | 1,541.9 | 40.5% | +233.4 / +673.5 | +56.2 / +21.5 | 0 | 0 | 215 | 1 h 58 min with two threads beside two layouts, a synthesis and the sweep, 4.5 GB peak | pass |
+| cfg_wbank_dense | vae_wbank_dense_slice (syn/vae_wbank_dense_slice.sv), utilization 30% | b2b91ab | 22,843 / 24,905 | 4,209.5 | 32.4% | +1,182.4 / +1,534.3 | +38.8 / +6.9 | 0 | 0 | 655 | 1 h 44 min of flow steps over two starts, the second from global routing with three threads, 10.5 GB peak in detailed routing | pass |
 
 The first cfg_apb run stopped in I/O placement because its 1,410 ports outnumbered the pin sites of a die at 40% utilization, so cfg_apb is laid out at 30%.
 The first dense_column run stopped in clock-tree synthesis, where the hold repair reached the default buffer limit with 1,025 endpoints still failing, and that led to syn/pnr_hold.tcl.
-cfg_wbank_dense stopped in clock-tree synthesis in both of its runs (commits eda8386 and 542ebc9), because its 1,872 codeword bits run from ports straight into flops. The hold repair reached its limit of 60% new buffers with 11,384 buffers and -119.7 ps left in the first run, and with 12,966 buffers and -121.8 ps in the second, where syn/vae_wbank_dense_slice.sv registers the codewords in front (`feature:pnr`).
-The select run was stopped twice in detailed routing, once at the end of a session and once by the kernel's out-of-memory killer while a synthesis and a gate-level simulation ran beside it, and its third start went on from global routing. It was laid out on a copy of commit 3a0e8d8 with the changes of that time, whose select logic, package and shared modules used by select are the same as on the current commit. Three select assertions have since been disabled in reset, which synthesis does not read.
+The select run was stopped twice in detailed routing, once at the end of a session and once by the kernel's out-of-memory killer while a synthesis and a gate-level simulation ran beside it, and its third start went on from global routing. It was laid out on a copy of commit 3a0e8d8 with the changes of that time, whose select logic, package and shared modules used by select are the same as in this release. Three select assertions have since been disabled in reset, which synthesis does not read.
 cfg_apb was laid out again on commit 814853e, because its read-data register now has a reset.
-conv was laid out on a copy of commit 1f1ec9e, whose conv RTL and shared modules are the same as on the current commit. Its hold repair added 11,591 buffers.
-The cfg_wbank_dense wrapper was changed after its two runs, and its runs since are described under `feature:pnr`.
+For every run in the table, `git diff` from its commit to this release shows no change in the RTL files of its unit, apart from those select assertions.
+cfg_wbank_set was started twice before and stopped by hand in detailed routing each time to free memory, and its third start passed.
+sched_tbuf passed in its first start.
+sched_alloc did not pass in its two runs, on commits 7cc1ffd and b054711 with the former wrapper (`target:pnr-sched-alloc`). The first, at 40% utilization and density 0.55 and resumed after a stop by hand in global routing, passed clock-tree synthesis with setup met by +147.2 ps and 15,518 hold buffers (31.4% new), nearly all on the paths from input ports into the wrapper's queue registers. Global routing then stopped with overflow on every layer after 30 iterations (7,334 in all, at most 30 horizontal and 28 vertical). The second, at 30% and density 0.40, stopped in clock-tree synthesis when the hold repair reached its buffer limit with 17,904 buffers and -47.5 ps left on the same paths. The wrapper now loads those registers through a narrow port, and it has not been laid out.
+cfg_wbank_dense passed in its fifth start with its present wrapper, which went on from the global routing of the fourth. Its design files are unchanged since commit b2b91ab.
+cfg_wbank_group has no layout result. Its first start was stopped by hand in detailed routing to free memory for another layout and the synthesis. Its second start went on from global routing with two threads and was still in detailed routing at the end of the session on 2026-12-21, with 2,228 violations halfway through its third detailed-routing iteration (`target:pnr-cfg-wbank-group`).
+
+cfg_wbank_dense stopped in clock-tree synthesis in its first two runs (commits eda8386 and 542ebc9), because its 1,872 codeword bits ran from ports straight into flops, while the SDC launches every input from the ideal clock edge and the flops sit about 300 ps down the clock tree. The hold repair reached its limit of 60% new buffers with 11,384 buffers and -119.7 ps left in the first run, and with 12,966 buffers and -121.8 ps in the second, where the wrapper registered the codewords in front. The wrapper syn/vae_wbank_dense_slice.sv now holds one group of 48 bank words (vae_wbank_words), written through one codeword port, in front of the slice read, as the banks do in the design, so only 48 bits of the write port reach flops from inputs (22,843 cells). Four starts with this wrapper were stopped by hand to free memory, the fourth after clock-tree synthesis with 655 hold buffers and global routing.
+
+vae_alloc builds its counts and word sums as balanced trees, because the first timing check of the sched_alloc slice failed setup by -496.1 ps on a truncation count that added 33 terms in one chain and a scan about 2.2 ns deep. eqy, run by hand with the registers matched by name, proves the new allocator equal to the old one at N_MODULES 1 with N_LANES 4 and at N_MODULES 3 with N_LANES 7.
 
 ## Known issues
 
