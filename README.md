@@ -109,7 +109,7 @@ For this reason the coverage figures do not include that case.
 
 `make sweep` was last run whole on 2026-12-21 with `JOBS=2` on commit 7cc1ffd, whose RTL is the RTL of this release (2 h 13 min at low priority beside layouts and a synthesis).
 Every build passed lint, elab and its case (top:sweep_mM_lL).
-The later commits change the model's truncation counting cycles and make the testbench fail an APB operation without an `E` line, and they do not change the RTL or the sweep cases' expectations.
+The later commits change the model's truncation counting cycles and make the testbench fail an APB operation without an `E` line, and they do not change the RTL or the sweep cases' expectations. top:sweep_m1_l4 and top:sweep_m2_l6 were run again with that testbench and pass.
 
 | build | lint | elab | case | result |
 |---|---|---|---|---|
