@@ -234,7 +234,7 @@ cfg_wbank_set was started twice before and stopped by hand in detailed routing e
 sched_tbuf passed in its first start.
 sched_alloc did not pass in its two runs, on commits 7cc1ffd and b054711 with the former wrapper (`target:pnr-sched-alloc`). The first, at 40% utilization and density 0.55 and resumed after a stop by hand in global routing, passed clock-tree synthesis with setup met by +147.2 ps and 15,518 hold buffers (31.4% new), nearly all on the paths from input ports into the wrapper's queue registers. Global routing then stopped with overflow on every layer after 30 iterations (7,334 in all, at most 30 horizontal and 28 vertical). The second, at 30% and density 0.40, stopped in clock-tree synthesis when the hold repair reached its buffer limit with 17,904 buffers and -47.5 ps left on the same paths. The wrapper now loads those registers through a narrow port, and it has not been laid out.
 cfg_wbank_dense passed in its fifth start with its present wrapper, which went on from the global routing of the fourth. Its design files are unchanged since commit b2b91ab.
-cfg_wbank_group has no layout result. Its first start was stopped by hand in detailed routing to free memory for another layout and the synthesis. Its second start went on from global routing with two threads and was still in detailed routing at the end of the session on 2026-12-21, with 2,228 violations halfway through its third detailed-routing iteration (`target:pnr-cfg-wbank-group`).
+cfg_wbank_group has no layout result. Its first start was stopped by hand in detailed routing to free memory for another layout and the synthesis. Its second start went on from global routing with two threads and was still in detailed routing at the end of the session on 2026-12-21, with 629 violations at 80% of its fourth detailed-routing iteration, falling from 6,125 after the first (`target:pnr-cfg-wbank-group`).
 
 cfg_wbank_dense stopped in clock-tree synthesis in its first two runs (commits eda8386 and 542ebc9), because its 1,872 codeword bits ran from ports straight into flops, while the SDC launches every input from the ideal clock edge and the flops sit about 300 ps down the clock tree. The hold repair reached its limit of 60% new buffers with 11,384 buffers and -119.7 ps left in the first run, and with 12,966 buffers and -121.8 ps in the second, where the wrapper registered the codewords in front. The wrapper syn/vae_wbank_dense_slice.sv now holds one group of 48 bank words (vae_wbank_words), written through one codeword port, in front of the slice read, as the banks do in the design, so only 48 bits of the write port reach flops from inputs (22,843 cells). Four starts with this wrapper were stopped by hand to free memory, the fourth after clock-tree synthesis with 655 hold buffers and global routing.
 
