@@ -1,0 +1,14 @@
+// One-port RAM wrapper, an ASAP7 macro in synthesis and a flop model in simulation.
+module vae_ram_1rw #(
+    parameter int unsigned WIDTH  = 39,
+    parameter int unsigned DEPTH  = 2048,
+    parameter int unsigned ADDR_W = unsigned'($clog2(DEPTH))
+) (
+    input  logic              i_clk,
+    input  logic              i_ce,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata   // word read in the cycle before, held otherwise
+);
+endmodule

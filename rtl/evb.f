@@ -1,0 +1,17 @@
+common/vae_pkg.sv
+evb/vae_evb_pkg.sv
+common/vae_tmr_vote.sv
+common/vae_tmr_reg.sv
+common/vae_secded_enc.sv
+common/vae_secded_dec.sv
+common/vae_ram_1rw.sv
+common/vae_timer.sv
+input/vae_aligner.sv
+evb/vae_evb_input.sv
+evb/vae_evb_ring.sv
+evb/vae_evb_trigger.sv
+evb/vae_evb_pack.sv
+evb/vae_evb_store.sv
+evb/vae_evb_readout.sv
+evb/vae_evb_cfg.sv
+evb/vae_evb_top.sv
