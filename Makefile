@@ -9,6 +9,8 @@ PYTHON ?= python3
 export TMPDIR := /tmp
 
 RTL_F := rtl/vae.f
+EVB_F := rtl/evb.f
+EVENTS ?= 32
 LINT_CFG := rtl/lint/waivers.vlt
 FORMAT_FLAGS := rtl/lint/verible_format.flags
 RTL_SV := $(sort $(shell find rtl -name "*.sv"))
@@ -25,6 +27,8 @@ all: ci
 lint:
 	verilator --lint-only -Wall --top-module vae_top -GN_MODULES=$(N_MODULES) -GN_LANES=$(N_LANES) $(LINT_CFG) -F $(RTL_F)
 	cd rtl && slang -f vae.f --top vae_top -GN_MODULES=$(N_MODULES) -GN_LANES=$(N_LANES) -Wextra -Wno-useless-cast -Werror
+	verilator --lint-only -Wall --top-module vae_evb_top -GN_MODULES=$(N_MODULES) -GEVENTS=$(EVENTS) $(LINT_CFG) -F $(EVB_F)
+	cd rtl && slang -f evb.f --top vae_evb_top -GN_MODULES=$(N_MODULES) -GEVENTS=$(EVENTS) -Wextra -Wno-useless-cast -Werror
 	$(MAKE) -s lint-format
 
 # verible-verilog-format exits 0 on a parse error or a missing file when --verify is given,
@@ -48,6 +52,7 @@ lint-format:
 elab:
 	mkdir -p $(BUILD)
 	BUILD=$(BUILD) N_MODULES=$(N_MODULES) N_LANES=$(N_LANES) yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl
+	BUILD=$(BUILD) BLOCK=evb N_MODULES=$(N_MODULES) EVENTS=$(EVENTS) yosys -q -l $(BUILD)/elab_evb.log -c syn/elab.tcl
 
 # TESTS
 # The unit scripts run beside the top-level cases and use the cores that the 100,000-crossing
@@ -102,16 +107,22 @@ sweep:
 	$(PYTHON) dv/run_sweep.py --build $(BUILD)/sweep --jobs $(JOBS)
 
 # IMPLEMENTATION
-ORFS = $(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(BUILD))/synth
+# BLOCK=evb synthesizes the event buffer in its own build folder.
+BLOCK ?=
+SYNTH_TOP := $(if $(filter evb,$(BLOCK)),vae_evb_top,vae_top)
+SYNTH_UNITS := $(if $(filter evb,$(BLOCK)),u_timer u_input u_ring u_trigger u_pack u_store u_readout u_cfg,u_timer u_input u_conv u_dense u_select u_sched u_cfg u_health)
+SYNTH_DIR := $(abspath $(BUILD))/synth$(if $(BLOCK),_$(BLOCK))
+ORFS = $(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR)
 
 synth:
 	test -n "$(FLOW_HOME)"
 	$(ORFS) synth
-	SYNTH_BUILD=$(abspath $(BUILD))/synth SDC_FILE=syn/constraint.sdc \
-	  WC_LIBS="$$($(ORFS) print-WC_NLDM_LIB_FILES | sed 's/^[^:]*: //')" \
-	  BC_LIBS="$$($(ORFS) print-BC_NLDM_LIB_FILES | sed 's/^[^:]*: //')" \
-	  sta -no_init -exit syn/sta.tcl > $(BUILD)/synth/sta.log
-	$(PYTHON) syn/report.py $(BUILD)/synth
+	SYNTH_BUILD=$(SYNTH_DIR) SDC_FILE=syn/constraint.sdc \
+	  SYNTH_TOP=$(SYNTH_TOP) SYNTH_UNITS="$(SYNTH_UNITS)" \
+	  WC_LIBS="$$($(ORFS) print-WC_NLDM_LIB_FILES | sed 's/^[^:]*: //') $$($(ORFS) print-ADDITIONAL_LIBS | sed 's/^[^:]*: //')" \
+	  BC_LIBS="$$($(ORFS) print-BC_NLDM_LIB_FILES | sed 's/^[^:]*: //') $$($(ORFS) print-ADDITIONAL_LIBS | sed 's/^[^:]*: //')" \
+	  sta -no_init -exit syn/sta.tcl > $(SYNTH_DIR)/sta.log
+	$(PYTHON) syn/report.py $(SYNTH_DIR) $(SYNTH_TOP) "$(SYNTH_UNITS)"
 
 # GATE-LEVEL CHECKS
 # They read the netlist that make synth left, or the one given as GATE_NETLIST.

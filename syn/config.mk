@@ -74,6 +74,23 @@ UNIT_PARAMS_dense_column = COLUMN 0
 UNIT_PARAMS_cfg_apb = N_MODULES 1 N_LANES 4
 UNIT_PARAMS_cfg_swap = N_MODULES 1 N_LANES 4
 UNIT_PARAMS_cfg_settings = MODULE_INDEX 0 N_LANES 4
+# EVENT BUFFER
+# make synth BLOCK=evb synthesizes the event buffer with its RAM macros instead of the
+# concentrator. The macro's Verilog view only declares its ports, because the flow blackboxes
+# every cell of ADDITIONAL_LIBS.
+ifeq ($(BLOCK),evb)
+export DESIGN_NAME = vae_evb_top
+export DESIGN_NICKNAME = vae_evb_top
+export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell grep -v '^\s*$$' $(RTL_DIR)/evb.f)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_2048x39.v
+export VERILOG_DEFINES = -D VAE_ASAP7_MACROS
+export ADDITIONAL_LEFS = $(FLOW_HOME)/platforms/asap7/lef/fakeram7_2048x39.lef
+export ADDITIONAL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib
+export SYNTH_KEEP_MODULES = vae_timer$$vae_evb_top.u_timer vae_evb_input$$vae_evb_top.u_input vae_evb_ring$$vae_evb_top.u_ring vae_evb_trigger$$vae_evb_top.u_trigger vae_evb_pack$$vae_evb_top.u_pack vae_evb_store$$vae_evb_top.u_store vae_evb_readout$$vae_evb_top.u_readout vae_evb_cfg$$vae_evb_top.u_cfg
+else ifneq ($(BLOCK),)
+$(error BLOCK $(BLOCK) is not evb; leave it empty for the concentrator)
+endif
+
 UNIT_PARAMS_cfg_wbank_group = BASE 0 WORDS 48
 
 # cfg_apb has more ports than the default die has pin sites, so its die is made larger.

@@ -1,10 +1,26 @@
 # Read the whole design and refuse latches, loops and bad drivers
-set n_modules $::env(N_MODULES)
-set n_lanes $::env(N_LANES)
 set build [expr {[info exists ::env(BUILD)] ? $::env(BUILD) : "build"}]
+set block [expr {[info exists ::env(BLOCK)] ? $::env(BLOCK) : ""}]
 
-yosys read_slang -D SYNTHESIS --ignore-assertions --keep-hierarchy -F rtl/vae.f --top vae_top -GN_MODULES=$n_modules -GN_LANES=$n_lanes
-yosys hierarchy -check -top vae_top
+# The event buffer is read with its RAM macros as black boxes, because its flop models hold
+# about 800,000 bits.
+if {$block eq "evb"} {
+  set top vae_evb_top
+  set stub $build/elab_fakeram_stub.v
+  set handle [open $stub w]
+  puts $handle "module fakeram7_2048x39 (output \[38:0\] rd_out, input \[10:0\] addr_in,"
+  puts $handle "  input we_in, input \[38:0\] wd_in, input clk, input ce_in);"
+  puts $handle "endmodule"
+  close $handle
+  yosys read_slang -D SYNTHESIS -D VAE_ASAP7_MACROS --ignore-assertions --keep-hierarchy \
+    --blackboxed-module fakeram7_2048x39 -F rtl/evb.f $stub --top $top \
+    -GN_MODULES=$::env(N_MODULES) -GEVENTS=$::env(EVENTS)
+} else {
+  set top vae_top
+  yosys read_slang -D SYNTHESIS --ignore-assertions --keep-hierarchy -F rtl/vae.f --top $top \
+    -GN_MODULES=$::env(N_MODULES) -GN_LANES=$::env(N_LANES)
+}
+yosys hierarchy -check -top $top
 
 # read_slang ties an undriven net to x through a buffer, so look for those
 # before proc adds its own don't-care values
@@ -56,7 +72,7 @@ proc selected_ports {build command} {
   set handle [open $build/elab_select.txt r]
   set ports {}
   while {[gets $handle line] >= 0} {
-    if {[regexp {^vae_top/(\S+)$} [string trim $line] -> port]} {
+    if {[regexp "^$::top/(\\S+)\$" [string trim $line] -> port]} {
       lappend ports $port
     }
   }
@@ -64,20 +80,20 @@ proc selected_ports {build command} {
   return $ports
 }
 
-set inputs [selected_ports $build {vae_top/i:*}]
+set inputs [selected_ports $build "$top/i:*"]
 if {[llength $inputs] == 0} {
   error "elab: no input port found for the path check"
 }
 
 # APB3 lets PREADY follow PSEL within the access cycle. If the walk misses that path it cannot
 # be trusted to find any other.
-if {[lsearch -exact [selected_ports $build {vae_top/w:i_psel %coe* vae_top/o:* %i}] o_pready] < 0} {
+if {[lsearch -exact [selected_ports $build "$top/w:i_psel %coe* $top/o:* %i"] o_pready] < 0} {
   error "elab: the cone walk does not see i_psel reach o_pready"
 }
 
 set paths 0
 foreach input $inputs {
-  foreach output [selected_ports $build "vae_top/w:$input %coe* vae_top/o:* %i"] {
+  foreach output [selected_ports $build "$top/w:$input %coe* $top/o:* %i"] {
     if {[lsearch -exact $allowed_inputs $input] >= 0
         && [lsearch -exact $allowed_outputs $output] >= 0} {
       continue

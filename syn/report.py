@@ -3,19 +3,21 @@ import re
 import sys
 from collections import Counter, defaultdict
 
-UNITS = ["u_timer", "u_input", "u_conv", "u_dense", "u_select", "u_sched", "u_cfg", "u_health"]
-OWNERS = UNITS + ["top"]
+UNITS = []
+OWNERS = []
+TOP = "vae_top"
 PERIOD = 2778.0
 
 # NETLIST AND ELABORATION PATTERNS
 MODULE = re.compile(r"^module (\\\S+|\w+)\s*\(")
 CELL = re.compile(r"^  (\\\S+|\w+)\s+(\\\S+|\w+)\s*\($")
 FLOP_TYPE = re.compile(r"^(DFF|SDF|ASYNC_DFF|DHLx|DLLx)")
+MACRO_TYPE = re.compile(r"^fakeram")
 COPY_FLOP = re.compile(r"^(?:(.*)\.)?copy_r\[(\d+)\]\$")
 STAT_MODULE = re.compile(r"^=== (\S+) ===$")
 STAT_CELLS = re.compile(r"^\s+(\d+)\s+\S+\s+cells$")
 STAT_AREA = re.compile(r"^\s+Chip area for module '\\?(\S+)': ([\d.]+)$")
-RTLIL_MODULE = re.compile(r"^module \\(\w+)\$vae_top\.(\S+)$")
+RTLIL_MODULE = None
 RTLIL_COPY = re.compile(r"^  wire width (\d+) \\copy_r$")
 
 # STA prints its banner and the liberty warnings before the first section.
@@ -53,19 +55,19 @@ def read_netlist(path):
         if match and module is not None:
             kind, name = (field.lstrip("\\") for field in match.groups())
             cells[module].append((kind, name))
-    if "vae_top" not in cells:
-        fail(f"no vae_top module in {path}")
+    if TOP not in cells:
+        fail(f"no {TOP} module in {path}")
 
     instances = {}
-    for kind, name in cells["vae_top"]:
+    for kind, name in cells[TOP]:
         if kind in cells:
             instances[name] = kind
     if sorted(instances) != sorted(UNITS):
-        fail(f"vae_top instantiates {sorted(instances)}, expected the eight units")
+        fail(f"{TOP} instantiates {sorted(instances)}, expected {sorted(UNITS)}")
     for unit, module in instances.items():
         if any(kind in cells for kind, _ in cells[module]):
             fail(f"{unit} keeps a submodule, so its cells are not all leaf cells")
-    modules = dict(instances, top="vae_top")
+    modules = dict(instances, top=TOP)
     leaves = {owner: [(kind, name) for kind, name in cells[modules[owner]] if kind not in cells]
               for owner in OWNERS}
     return modules, leaves
@@ -133,10 +135,15 @@ def read_sta(path):
 
 
 def main():
-    if len(sys.argv) != 2:
-        fail("usage: report.py BUILD/synth")
+    global TOP, RTLIL_MODULE
+    if len(sys.argv) != 4:
+        fail("usage: report.py BUILD/synth TOP 'UNIT ...'")
     build = pathlib.Path(sys.argv[1])
-    base = "asap7/vae_top/base"
+    TOP = sys.argv[2]
+    UNITS.extend(sys.argv[3].split())
+    OWNERS.extend(UNITS + ["top"])
+    RTLIL_MODULE = re.compile(r"^module \\(\w+)\$" + re.escape(TOP) + r"\.(\S+)$")
+    base = f"asap7/{TOP}/base"
     netlist = build / "results" / base / "1_2_yosys.v"
     rtlil = build / "results" / base / "1_1_yosys_canonicalize.rtlil"
     stat = build / "reports" / base / "synth_stat.txt"
@@ -148,7 +155,7 @@ def main():
     # CELLS, AREA AND FLOPS
     modules, leaves = read_netlist(netlist)
     stat_count, stat_area = read_stat(stat)
-    cells, area, flops = {}, {}, {}
+    cells, area, flops, macros = {}, {}, {}, {}
     for owner in OWNERS:
         module = modules[owner]
         if module not in stat_count or module not in stat_area:
@@ -158,6 +165,7 @@ def main():
             fail(f"{owner} has {cells[owner]} cells in the netlist, {stat_count[module]} in stat")
         area[owner] = stat_area[module]
         flops[owner] = sum(1 for kind, _ in leaves[owner] if FLOP_TYPE.match(kind))
+        macros[owner] = sum(1 for kind, _ in leaves[owner] if MACRO_TYPE.match(kind))
 
     # TRIPLICATED REGISTERS
     # Copy 0 is the top third of copy_r and copy 2 the bottom third.
@@ -209,15 +217,15 @@ def main():
     text = ["# Synthesis summary", "",
             f"Netlist {netlist.name} with the units kept as hierarchy, timed at {PERIOD:.0f} ps "
             "before placement (setup at WC, hold at BC, flop data pins and output ports).", "",
-            "| unit | cells | area (um2) | flops | triplicated flops "
+            "| unit | cells | area (um2) | flops | macros | triplicated flops "
             "| setup slack WC (ps) | hold slack BC (ps) |",
-            "|---|---|---|---|---|---|---|"]
+            "|---|---|---|---|---|---|---|---|"]
     for owner in OWNERS:
         text.append(f"| {owner} | {cells[owner]} | {area[owner]:.1f} | {flops[owner]} | "
-                    f"{copy_flops[owner]} | {unit_slack[owner, 'setup']:.1f} | "
+                    f"{macros[owner]} | {copy_flops[owner]} | {unit_slack[owner, 'setup']:.1f} | "
                     f"{unit_slack[owner, 'hold']:.1f} |")
     text.append(f"| total | {sum(cells.values())} | {sum(area.values()):.1f} | "
-                f"{sum(flops.values())} | {sum(copy_flops.values())} | | |")
+                f"{sum(flops.values())} | {sum(macros.values())} | {sum(copy_flops.values())} | | |")
     text += ["", f"{len(widths)} triplicated registers were elaborated and {len(broken)} of them "
              "lost copy flops in synthesis."]
     text += [f"- `{entry}`" for entry in broken[:20]]

@@ -1,5 +1,6 @@
 set build $::env(SYNTH_BUILD)
-set units {u_timer u_input u_conv u_dense u_select u_sched u_cfg u_health}
+set top $::env(SYNTH_TOP)
+set units $::env(SYNTH_UNITS)
 set path_count 10
 set full_report $build/sta_paths.rpt
 
@@ -10,8 +11,8 @@ foreach lib $::env(WC_LIBS) {
 foreach lib $::env(BC_LIBS) {
   read_liberty -corner BC $lib
 }
-read_verilog $build/results/asap7/vae_top/base/1_2_yosys.v
-link_design vae_top
+read_verilog $build/results/asap7/$top/base/1_2_yosys.v
+link_design $top
 read_sdc $::env(SDC_FILE)
 
 # DATA ENDPOINTS
@@ -77,7 +78,7 @@ dict for {base ports} $input_ports {
 }
 set aligner_ends {}
 foreach pin [dict get $unit_ends u_input] {
-  if {[regexp {^u_input/g_module\[\d+\]\.u_aligner\.} [get_full_name $pin]]} {
+  if {[regexp {^u_input/g_module\[\d+\]\.u_align(er)?\.} [get_full_name $pin]]} {
     lappend aligner_ends $pin
   }
 }

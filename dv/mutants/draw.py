@@ -27,6 +27,16 @@ UNITS = {
     "health": (3, "unit:health"),
 }
 
+# event buffer units: files below rtl/evb, share and test
+EVB_UNITS = {
+    "evb_input": (1, "unit:evb_ring", ["vae_evb_input.sv"]),
+    "evb_ring": (2, "unit:evb_ring", ["vae_evb_ring.sv"]),
+    "evb_trigger": (2, "unit:evb_trigger", ["vae_evb_trigger.sv"]),
+    "evb_pack": (2, "unit:evb_pack", ["vae_evb_pack*.sv"]),
+    "evb_readout": (2, "unit:evb_readout", ["vae_evb_store.sv", "vae_evb_readout.sv"]),
+    "evb_cfg": (2, "unit:evb_cfg", ["vae_evb_cfg*.sv"]),
+}
+
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
     ("eq-ne", r"==", "!="),
@@ -56,10 +66,17 @@ CONTROL = re.compile(r"state|valid|ptr|pointer|count|phase|crossing|deficit|turn
                      r"alloc|sel|slot|cycle|mismatch|error|err|ready|write|read|we\b|addr", re.I)
 
 
+def unit_files(unit):
+    if unit in EVB_UNITS:
+        return sorted({path for pattern in EVB_UNITS[unit][2]
+                       for path in (ROOT / "rtl" / "evb").glob(pattern)})
+    return sorted((ROOT / "rtl" / unit).glob("*.sv"))
+
+
 def candidates(unit):
     rows = []
-    for path in sorted((ROOT / "rtl" / unit).glob("*.sv")):
-        if path.name == "vae_pkg.sv":
+    for path in unit_files(unit):
+        if path.name in ("vae_pkg.sv", "vae_evb_pkg.sv"):
             continue
         in_assert_block = False
         for number, text in enumerate(path.read_text().splitlines(), start=1):
@@ -96,7 +113,10 @@ def shuffled(items, tag):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--add", action="store_true", help="append a further draw to the existing table")
+    parser.add_argument("--evb", action="store_true", help="draw the event buffer units")
     args = parser.parse_args()
+    draw_units = ({unit: (share, test) for unit, (share, test, _) in EVB_UNITS.items()}
+                  if args.evb else UNITS)
     existing = []
     if TABLE.exists():
         if not args.add:
@@ -108,7 +128,7 @@ def main():
     next_id = len(existing) + 1
     rows = list(existing)
     want_control = True
-    for unit, (share, test) in UNITS.items():
+    for unit, (share, test) in draw_units.items():
         pool = [row for row in candidates(unit) if (row[0], row[1]) not in taken]
         control = shuffled([row for row in pool if row[2] == "control"], unit + " control")
         data = shuffled([row for row in pool if row[2] == "data"], unit + " data")

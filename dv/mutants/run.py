@@ -60,9 +60,10 @@ def test_command(test, tree, build):
     kind, _, name = test.partition(":")
     if kind == "unit":
         return ["bash", str(tree / "dv" / "unit" / name / "run.sh")], tree / "dv" / "unit" / name
-    if kind == "top":
+    if kind in ("top", "evb"):
+        block = ["--block", "evb"] if kind == "evb" else []
         return [sys.executable, str(tree / "dv" / "run_tests.py"), "--build", str(build / "tb"),
-                "--filter", f"^{name}$", "--jobs", "1"], tree
+                "--filter", f"^{name}$", "--jobs", "1"] + block, tree
     raise SystemExit(f"unknown test kind in {test}")
 
 
@@ -73,8 +74,10 @@ def run_one(row, build_root, timeout):
     status = apply(row, tree)
     if status:
         return row["id"], status, ""
-    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "--top-module", "vae_top",
-                           "-F", str(tree / "rtl" / "vae.f")], capture_output=True, text=True)
+    top, file_list = (("vae_evb_top", "evb.f") if row["unit"].startswith("evb")
+                      else ("vae_top", "vae.f"))
+    lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "--top-module", top,
+                           "-F", str(tree / "rtl" / file_list)], capture_output=True, text=True)
     if lint.returncode != 0:
         return row["id"], "no-build", lint.stderr.strip().splitlines()[-1:]
     command, cwd = test_command(row["test"], tree, build)
