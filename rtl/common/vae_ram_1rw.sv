@@ -11,4 +11,61 @@ module vae_ram_1rw #(
     input  logic [ WIDTH-1:0] i_wdata,
     output logic [ WIDTH-1:0] o_rdata   // word read in the cycle before, held otherwise
 );
+
+  logic read;
+
+  assign read = i_ce && !i_we;
+
+`ifdef VAE_ASAP7_MACROS
+  // MACRO
+  localparam int unsigned MACRO_WIDTH = 39;
+  localparam int unsigned MACRO_DEPTH = 2048;
+  localparam int unsigned MACRO_ADDR_W = 11;
+
+  if (WIDTH > MACRO_WIDTH || DEPTH > MACRO_DEPTH || ADDR_W > MACRO_ADDR_W) begin : g_too_large
+    $error("vae_ram_1rw: %0d x %0d does not fit fakeram7_2048x39", DEPTH, WIDTH);
+  end
+
+  logic [MACRO_WIDTH-1:0] macro_rdata;
+  logic read_r;
+  logic [WIDTH-1:0] hold_r;
+
+  fakeram7_2048x39 u_macro (
+      .rd_out (macro_rdata),
+      .addr_in(MACRO_ADDR_W'(i_addr)),
+      .we_in  (i_we),
+      .wd_in  (MACRO_WIDTH'(i_wdata)),
+      .clk    (i_clk),
+      .ce_in  (i_ce)
+  );
+
+  // The macro drives its output after every enabled cycle, writes included, and leaves it
+  // unknown after a disabled one, so the word of the last read is kept here.
+  always_ff @(posedge i_clk) begin
+    read_r <= read;
+    if (read_r) hold_r <= macro_rdata[WIDTH-1:0];
+  end
+
+  assign o_rdata = read_r ? macro_rdata[WIDTH-1:0] : hold_r;
+
+`else
+  // STORAGE
+  logic [WIDTH-1:0] mem_r[DEPTH];
+  logic [WIDTH-1:0] rdata_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_ce && i_we) mem_r[i_addr] <= i_wdata;
+    if (read) rdata_r <= mem_r[i_addr];
+  end
+
+  assign o_rdata = rdata_r;
+`endif
+
+  // ASSERTIONS
+  // Each check skips the first edge because the callers' control state only clears there.
+  a_addr_range :
+  assert property (@(posedge i_clk) ##1 (!i_ce || 32'(i_addr) < DEPTH));
+  a_enable_known :
+  assert property (@(posedge i_clk) ##1 (!$isunknown(i_ce) && (!i_ce || !$isunknown(i_we))));
+
 endmodule
