@@ -332,7 +332,11 @@ module vae_evb_top
   // ASSERTIONS
   a_stream_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_ro_valid && !i_ro_ready |=> o_ro_valid && $stable(o_ro_data) && $stable(o_ro_last));
+      o_ro_valid && !i_ro_ready |=> o_ro_valid && $stable(
+      o_ro_data
+  ) && $stable(
+      o_ro_last
+  ));
   a_busy_reset :
   assert property (@(posedge i_clk) !$past(i_rst_n) && !i_rst_n |-> !o_busy && !o_ro_valid);
 
