@@ -1,0 +1,233 @@
+Event buffer verification
+=========================
+
+Case files
+----------
+
+The top-level cases of the event buffer use the file conventions of the concentrator (Veronica-AE verification, section Stimulus and expectation files).
+Times are testbench crossing k and phase p, the strobe of crossing k is driven in phase 8 of crossing k - 1, and the first cycle with ``i_rst_n`` high is nine cycles before crossing 0 phase 0.
+APB operations are issued in file order, one at a time, with the setup rule of the concentrator.
+Each case is a folder with ``stim.txt`` and ``expect.txt``.
+
+``python dv/model/gen_evb_case.py NAME --seed S --out DIR`` writes a generated case from the reference model in ``dv/model/evb_model.py``, and every case has a fixed default seed.
+``--list`` prints one line per case with its name, ``N_MODULES`` and ``EVENTS``.
+The generator prints the number of packets, accepted and missed events, cut copies, events before the start and L1A errors, and for cases with ``G`` lines the utilization the model expects.
+
+Stimulus
+~~~~~~~~
+
+The commands ``P``, ``F``, ``J``, ``W``, ``R``, ``B``, ``S``, ``N``, ``X``, ``U`` and ``Q`` mean what they mean for the concentrator, except that ``P`` gives ``N_MODULES`` and ``EVENTS``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - meaning
+   * - ``T k p``
+     - ``i_l1a`` high for one cycle at crossing k phase p
+   * - ``Y k p percent seed``
+     - from crossing k phase p, ``i_ro_ready`` follows a xorshift generator (see below); percent 0 is always high, 100 always low, and a later line replaces the generator
+   * - ``V k p R j addr bit``
+     - flip bit ``bit`` of ring macro j word ``addr`` at crossing k phase p
+   * - ``V k p S j addr bit``
+     - the same for store macro j
+   * - ``M seed``
+     - before the first clock edge, fill every ring and store word with random 39-bit values from the testbench's own generator
+
+The generator starts at x = seed (0 acts as 1).
+In every cycle from the ``Y`` cycle on it first steps x ^= x << 13, x ^= x >> 17, x ^= x << 5 modulo 2^32, and then drives ready low when x mod 100 < percent.
+
+Expectation
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - command
+     - meaning
+   * - ``K i f w0 .. wn``
+     - the i-th packet on the stream; f = 1 complete with a matching CRC-32 trailer, f = 0 complete with a failing CRC (a store word sent as zero), f = 2 cut by a design reset, only these words and no ``o_ro_last``
+   * - ``O i k p``
+     - the first cycle with ``o_ro_valid`` high for packet i
+   * - ``A i data mask err``, ``E i k p``
+     - APB result and completion cycle, one pair for every operation
+   * - ``I k level``, ``H k level``
+     - ``o_irq`` and ``o_busy`` at phase 0 of crossing k
+   * - ``G k p n``
+     - a window of n cycles in which a stored packet is not yet completely sent; the testbench fails the case when the share of ready cycles with a valid word over all windows is below 95.0%
+   * - ``Z n``
+     - the number of packets seen
+   * - ``C n i0 i1 ..``
+     - the reads of operations i0, i1, ... add up to n
+
+The receiver also checks on every packet the length field, ``o_ro_last``, the CRC-32 against f, the event number sequence with the miss field, the hold rule under backpressure and the outputs after reset.
+
+Model conventions
+~~~~~~~~~~~~~~~~~
+
+The model runs every cycle, because misses under backpressure depend on the exact cycle of each store read.
+An event counted in cycle n, such as ``L1A`` in cycle s or ``RING_CORR`` in P1 + 10, is applied after the APB access of cycle n, so a read set up in n + 1 sees it and a ``CTRL.CLEAR`` in cycle n loses it.
+
+We write an ``I`` line only where the interrupt level is the same in the cycle before phase 0, in phase 0 and in the cycle after.
+This keeps the lines independent of whether ``o_irq`` follows the interrupt bits with one or two cycles of delay.
+
+RAM words that the testbench leaves unknown (``M`` or the random start) and words written in the first cycle of a reset are unknown to the model.
+The model stops with an error when a packet needs one, so every case reads only rows written since the start.
+A relock that cuts a ring write is placed after the first 512 crossings, so the row keeps a known older tag.
+
+The generator leaves out the frames whose crossing is ended by a relock boundary, because the specification does not say whether the flush discards that crossing's captured frame.
+
+A packet still on the stream at the end of a case is an error in the case, and the generator stops.
+
+Cases
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - parameters
+     - checks
+   * - ``basic``, ``basic_m1``, ``basic_m2``, ``basic_e4``
+     - 3/32, 1/32, 2/32, 3/4
+     - raw and zero-suppressed modules with random thresholds and a delay of 2, L1As in single crossings and in a run of twenty, before-start events, counters at the end; the ``EVENTS`` 4 variant misses events
+   * - ``l1a_flood``
+     - 3/32
+     - an L1A in every crossing while ready is low, until the store is full and beyond, ``BUSY_LEVEL`` 20 with ``o_busy`` at every crossing, misses and the miss field, then the drain with ``G`` windows
+   * - ``start_l8``, ``start_l500``
+     - 3/32
+     - ``M`` fill, ``L1_LATENCY`` applied while the timer is stopped, L1As in the first crossings after the start and around S = L, delays 0, 3 and 6 for stale rows, a reset and the same again after the restart
+   * - ``delays``
+     - 3/32
+     - module delays 0, 6 and 3, then 6, 0 and 1 after an APPLY
+   * - ``frame_phases``
+     - 3/32
+     - link frames whose sixth word arrives in each phase 0 to 8 on each module, some with gaps
+   * - ``packet_sizes``
+     - 3/32
+     - every cell above threshold, no cell above, random codes, twelve combinations of modes with random thresholds, and one 45-word packet on an idle store whose first word must be on the port 35 cycles after its sampled L1A (P1 + 21 + R)
+   * - ``apply_traffic``
+     - 3/32
+     - mode and threshold changes under traffic with APPLY in each phase, a second APPLY while pending, a stalled shadow write, and L1As in the crossings around the apply boundary
+   * - ``relock_cuts``
+     - 3/32
+     - relock boundaries at P1 + 1 to P1 + 8 of a copy and so also at P + 1 to P + 3 of ring row writes, with later L1As that read the cut rows and their BX words
+   * - ``ram_errors``
+     - 3/32
+     - single and double-bit errors in ring words (data, check bits, word 10 and the tag word), in the BX word of row X, and in stored header, length, code and trailer words held back by a stall
+   * - ``link_bx``
+     - 3/32
+     - CRC errors and a lock loss on module 1, wrong frame BX on module 2, with ``STATUS``, ``IRQ_STATUS`` and write-1-to-clear reads
+   * - ``l1a_errors``
+     - 3/32
+     - L1As while the timer is stopped, the first L1A sampled in crossing 0, and two L1As in one crossing
+   * - ``reset_mid_packet``
+     - 3/32
+     - a reset while a packet is on the stream, and an APB read and an L1A in the first cycle with ``i_rst_n`` high
+   * - ``long_stall``
+     - 3/32
+     - ready low for 205 crossings with L1As, ``BUSY_LEVEL`` 16 and ``o_busy`` every five crossings
+   * - ``upsets``
+     - 3/32
+     - 3,000 crossings with one ``U`` per crossing and one single-bit RAM error every 64 crossings, alternating between ring and store, with the SEU counters summed by a ``C`` line
+   * - ``registers``, ``registers_m2_e8``
+     - 3/32, 2/8
+     - reset values, PSLVERR for every class, field ranges and unused bits, APPLY rules, counters, ``CTRL.CLEAR``, realign and write-1-to-clear
+   * - ``long_100k``
+     - 3/32
+     - 100,000 crossings with L1As at 1 in 40 on average and bursts past the store depth, random backpressure with long stalls, a BCR, a link loss, a realign, a relock and an ``L1_LATENCY`` change, with ``G`` windows; about a minute to generate
+
+Testbench
+---------
+
+The testbench (``dv/tb_evb``) plays one case against ``vae_evb_top`` and is built by Verilator with ``N_MODULES`` and ``EVENTS`` from the ``P`` line.
+It reuses the concentrator's link and APB bus-functional models, its upset hook and its package from ``dv/tb`` unchanged, so links, APB timing and ``U`` behave as in the concentrator's testbench.
+Inputs change one time unit after the rising edge and outputs are sampled at the falling edge.
+Idle link and APB cycles carry random data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``vae_evb_tb.sv``
+     - top level, case reader, strobe, BCR and reset pattern, APB, level, window and reset checks, verdict
+   * - ``vae_evb_tb_pkg.sv``
+     - schedules, expected packets, receiver figures, CRC-32, the generators and the mismatch count
+   * - ``vae_evb_trigger_bfm.sv``
+     - drives ``i_l1a`` from the ``T`` lines and ``i_ro_ready`` from the ``Y`` lines
+   * - ``vae_evb_rx.sv``
+     - the receiver on ``o_ro_data``, ``o_ro_valid`` and ``o_ro_last``
+   * - ``vae_evb_tb_ram.sv``
+     - ``M`` fill and ``V`` flips in the ring and store macros
+
+Receiver
+~~~~~~~~
+
+A word is taken in every cycle with ``o_ro_valid`` and ``i_ro_ready`` high, reset cycles included.
+A packet ends at a taken word with ``o_ro_last``, or as a cut packet (f = 2) in the first cycle with ``i_rst_n`` low while some of its words have been taken.
+A packet that reaches 64 words without ``o_ro_last`` is reported and closed.
+The first-word cycle of an ``O`` line is the first cycle with ``o_ro_valid`` high after the previous packet ended or after a reset, so a word shown under backpressure counts from its first cycle.
+Every packet is compared word by word with the ``K`` line of its index, and a packet without a ``K`` line fails the case.
+
+A complete packet is good when its last word equals ``zlib.crc32`` of the earlier words, and f must agree.
+The header checks apply to good packets only, because a store word with a double-bit error goes out as zero and may be a header word:
+
+- word 0 carries the marker ``EB``,
+- the packet length in bits 8:3 of word 1 equals the number of words, between 3 and 45,
+- the event number follows the one of the previous good packet, next = previous + 1 + miss modulo 2^24, or next - previous >= 256 modulo 2^24 when the miss field is 255.
+
+The event number chain starts again after a cut packet, a packet with a failing CRC and every reset.
+While ``o_ro_valid`` is high and ``i_ro_ready`` low, ``o_ro_valid``, ``o_ro_data`` and ``o_ro_last`` must hold in the next cycle, unless ``i_rst_n`` is low in the cycle of the stall.
+
+Other checks
+~~~~~~~~~~~~
+
+- In every cycle after a cycle with ``i_rst_n`` low, up to and including the first cycle with ``i_rst_n`` high, ``o_ro_valid``, ``o_ro_last``, ``o_busy``, ``o_irq`` and ``o_pready`` are low and ``o_ro_data`` is zero. One mismatch is counted per reset.
+- ``A``, ``E`` and ``C`` lines are checked as in the concentrator's testbench. An ``E`` line is compared only when the setup phase of its operation is where the model puts it, and an access that meets no reset must complete within 36 cycles of its setup phase.
+- ``I`` and ``H`` lines compare ``o_irq`` and ``o_busy`` at phase 0 of their crossing.
+- Inside the union of the ``G`` windows the testbench counts the cycles with ``i_ro_ready`` high and among them those with ``o_ro_valid`` high.
+- ``Z`` is compared with the number of complete and cut packets. A packet still open at the end of the case is not counted.
+
+A command after the ``Q`` crossing or inside the initial reset, an APB operation without an ``E`` line, and a ``K`` line for a complete packet outside 3 to 45 words are errors in the case files, and the testbench fails the case before it starts.
+It stops after 20 mismatches, at an APB access without ``PREADY`` for 64 cycles, and at a watchdog 200 crossings after the ``Q`` crossing.
+
+Fault injection
+~~~~~~~~~~~~~~~
+
+A ``V`` line inverts one bit at the falling edge of its cycle, in ``u_ring.g_macro[j].u_ram.mem_r[addr]`` or ``u_store.g_macro[j].u_ram.mem_r[addr]`` of the design.
+Generate-block indices must be constants, so ``vae_evb_tb_ram.sv`` places one hook for each macro, 3 ``N_MODULES`` in the ring and ten in the store.
+The ring macros have 2,048 words and the store macros 5 ``EVENTS``.
+
+An ``M`` line fills every word of every macro at time zero, after the case files are read and before the first clock edge.
+Each macro draws from its own 64-bit xorshift stream (shifts 13 left, 7 right, 17 left), started at ``{seed, stream} ^ 0x9E3779B97F4A7C15`` with stream j for ring macro j and 3 ``N_MODULES`` + j for store macro j, and each word takes the low 39 bits of the state.
+The model never needs these values, and the streams only make a run repeatable.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - line
+     - meaning
+   * - ``MISMATCH ...``
+     - one difference from the expectation or one receiver rule broken
+   * - ``ERROR ...``
+     - an error in the case files or a fault hook that did not act
+   * - ``UTILIZATION words/cycles percent``
+     - printed when the case has ``G`` lines, and the case fails below 95.0%
+   * - ``NOTE receiver: ...``
+     - packets seen, cut and with a failing CRC, words taken and event numbers chained
+   * - ``PASS: ...`` or ``FAIL: ...``
+     - the verdict, with packets compared, first-word cycles, APB results and levels
+
+Runner
+~~~~~~
+
+``python3 dv/run_tests.py --block evb`` runs the generated cases of ``dv/model/gen_evb_case.py`` and the hand-written cases in ``dv/tests/evb_cases``.
+It builds the testbench once per ``N_MODULES`` and ``EVENTS`` pair with ``rtl/evb.f`` and ``dv/tb_evb/vae_evb_tb.f``, in ``build/tb_evb`` unless ``--build`` is given, and runs every case with ``+verilator+rand+reset+2``.
+The options are those of the concentrator's runner (``--jobs``, ``--filter``, ``--seed``, ``--timeout``, ``--coverage``, ``--plain``).
+Results are named ``evb:NAME``, so the known-issues list can name an event buffer case apart from a concentrator case of the same name.
+When the design lacks the RAM macros, the runner builds without the RAM hooks and then also without the upset hooks, prints a note, and a case that needs them fails inside the testbench.
+Without ``--block`` the runner runs the concentrator as before.

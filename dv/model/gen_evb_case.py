@@ -1,0 +1,858 @@
+#!/usr/bin/env python3
+"""Case generator of the event buffer: writes stim.txt and expect.txt for one named case from the model."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import evb_model as em  # noqa: E402
+import showers  # noqa: E402
+import vae_model as vm  # noqa: E402
+
+CYCLES = em.CYCLES
+FULL = em.FULL
+
+# REGISTER ADDRESSES
+ID, PARAMS, CTRL, APPLY, APPLY_STATUS, STATUS, IRQ_STATUS, IRQ_ENABLE, EVENT_COUNT = (
+    0x000, 0x004, 0x008, 0x00C, 0x010, 0x014, 0x018, 0x01C, 0x020)
+G_L1_LATENCY, G_BCR, G_LINK, G_BUSY = 0x040, 0x044, 0x048, 0x04C
+COUNTER = {name: 0x080 + 4 * i for i, name in enumerate(em.GLOBAL_COUNTERS)}
+MODULE_COUNTER = {name: offset for offset, name in em.MODULE_COUNTERS.items()}
+UTILIZATION_TARGET = 0.95
+
+
+def page(m, offset):
+    return 0x100 + 0x100 * m + offset
+
+
+def mode_word(mode, delay=0):
+    return mode | (delay << 4)
+
+
+def threshold_words(thresholds):
+    words = [0] * 12
+    for i, value in enumerate(thresholds):
+        words[i // 4] |= (value & 0x7F) << (8 * (i % 4))
+    return words
+
+
+class Scenario:
+    """Builds the command list of one case; frame BX values are filled in from a timer pass at the end."""
+
+    def __init__(self, n_modules, events, seed):
+        self.n_modules, self.events = n_modules, events
+        self.rng = np.random.default_rng(seed)
+        self.commands = []
+        self.frames = []
+        self.cursor = 0
+        self.operations = 0
+        self.bcr_delay = 0
+        # Frames of a crossing that a relock ends are left out, see the case notes
+        self.skip_interrupted = True
+        self.windows = False
+        self.checks = []
+
+    def at(self, k, p=2):
+        self.cursor = CYCLES * k + p
+        return self
+
+    # APB
+    def write(self, addr, data):
+        k, p = divmod(self.cursor, CYCLES)
+        self.commands.append(("W", k, p, addr, data))
+        self.cursor += 2
+        self.operations += 1
+        return self.operations - 1
+
+    def read(self, addr, mask=FULL):
+        k, p = divmod(self.cursor, CYCLES)
+        self.commands.append(("R", k, p, addr, mask))
+        self.cursor += 2
+        self.operations += 1
+        return self.operations - 1
+
+    def apply(self):
+        return self.write(APPLY, 1)
+
+    def settings(self, k, p=0, latency=None, busy=None, modes=None, thresholds=None, link=None, bcr=None):
+        """Shadow writes from crossing k phase p, then APPLY."""
+        self.at(k, p)
+        if latency is not None:
+            self.write(G_L1_LATENCY, latency)
+        if busy is not None:
+            self.write(G_BUSY, busy)
+        if link is not None:
+            self.write(G_LINK, link)
+        if bcr is not None:
+            self.write(G_BCR, bcr)
+            self.bcr_delay = bcr
+        for m, word in (modes or {}).items():
+            self.write(page(m, 0x00), word)
+        for m, values in (thresholds or {}).items():
+            for w, word in enumerate(threshold_words(values)):
+                self.write(page(m, 0x40 + 4 * w), word)
+        self.apply()
+
+    def counters(self, names=("L1A", "MISS", "L1A_ERR", "RING_CORR", "RING_UNCORR", "STORE_CORR", "STORE_UNCORR",
+                              "STROBE_ERR", "RELOCK_CUT"), module_names=("CRC_ERR", "BX_MISMATCH", "LOCK_LOSS")):
+        for name in names:
+            self.read(COUNTER[name])
+        for m in range(self.n_modules):
+            for name in module_names:
+                self.read(page(m, MODULE_COUNTER[name]))
+        self.read(IRQ_STATUS)
+        self.read(STATUS)
+        self.read(EVENT_COUNT)
+
+    # STIMULUS
+    def l1a(self, k, p=3):
+        self.commands.append(("T", k, p))
+
+    def ready(self, k, p, percent, seed=1):
+        self.commands.append(("Y", k, p, percent, seed))
+
+    def frame(self, k, p, m, codes, delay=0, bx=None, gaps=0, crc_flip=0, bx_offset=0):
+        self.frames.append((k, p, m, gaps, [int(c) for c in codes], delay, bx, crc_flip, bx_offset))
+
+    def stream(self, first, last, modules, source, phase=1, delays=None, skip=None):
+        for k in range(first, last):
+            for m in modules:
+                if skip and skip(k, m):
+                    continue
+                self.frame(k, phase, m, source(k, m), delay=delays[m] if delays else 0)
+
+    def command(self, *fields):
+        self.commands.append(tuple(fields))
+
+    def relock(self, k, p):
+        """Three strobes on the pin at phase p of crossings k - 2 to k, the regular ones between them left out."""
+        for j in (2, 1, 0):
+            self.command("S", k - j, p)
+        self.command("N", k - 1)
+        self.command("N", k)
+
+    def irq(self, k):
+        self.command("I", k)
+
+    def busy(self, k):
+        self.command("H", k)
+
+    def require(self, check):
+        self.checks.append(check)
+
+
+# TIMER PASS
+def timeline(commands, stop, bcr_delay):
+    """Crossing of every cycle (epoch and count since the start, None while stopped) and the BX of each crossing."""
+    strobe_off, strobe_extra, reset_cycles, bcr_pins = set(), set(), set(), set()
+    for command in commands:
+        kind = command[0]
+        if kind == "N":
+            strobe_off.add(CYCLES * command[1] - 1)
+        elif kind == "S":
+            strobe_extra.add(CYCLES * command[1] + command[2])
+        elif kind == "X":
+            start = CYCLES * command[1] + command[2]
+            reset_cycles.update(range(start, start + command[3]))
+        elif kind == "B":
+            bcr_pins.add(CYCLES * command[1] + command[2] + 1)
+    timer = em.Timer()
+    epoch = 0
+    crossing_at = {}
+    bx_of = {}
+    ends = {}
+    for t in range(-em.RESET_LEAD, stop):
+        if t in reset_cycles:
+            if t - 1 not in reset_cycles:
+                timer.reset()
+                epoch += 1
+            continue
+        pin = t - 1
+        strobe = (pin in strobe_extra or (pin >= -1 and pin % CYCLES == CYCLES - 1 and pin not in strobe_off)) \
+            and pin not in reset_cycles
+        event, _ = timer.step(strobe)
+        if event and event != "start":
+            ends[(epoch, timer.crossing - 1)] = event
+        if timer.running:
+            crossing_at[t] = (epoch, timer.crossing)
+            bx_of[(epoch, timer.crossing)] = timer.bx
+            if t in bcr_pins and t - 1 not in reset_cycles:
+                timer.bcr(bcr_delay)
+    return crossing_at, bx_of, ends
+
+
+def resolve_frames(scenario, stop):
+    crossing_at, bx_of, ends = timeline(scenario.commands, stop, scenario.bcr_delay)
+    commands = []
+    for k, p, m, gaps, codes, delay, bx, crc_flip, bx_offset in scenario.frames:
+        if m >= scenario.n_modules:
+            continue
+        end = CYCLES * k + p + 5 + bin(gaps & 0x3F).count("1")
+        where = crossing_at.get(end)
+        if bx is None:
+            bx = 0
+            if where is not None:
+                target = (where[0], where[1] + 1 + delay)
+                last = max(c for e, c in bx_of if e == where[0]) if target not in bx_of else None
+                if last is None:
+                    bx = bx_of[target]
+                else:
+                    bx = (bx_of[(where[0], last)] + target[1] - last) % (vm.BX_MAX + 1)
+            bx = (bx + bx_offset) % 4096
+        if scenario.skip_interrupted and where is not None and ends.get(where) == "relock":
+            continue
+        commands.append(("F", k, p, m, gaps, vm.build_frame(bx, codes, crc_flip=crc_flip)))
+    return commands
+
+
+# SOURCES
+def shower_source(scenario, share_random=0.2):
+    rng = scenario.rng
+    pool = np.concatenate([showers.shower_codes(rng, 4096), showers.random_codes(rng, 1024)])
+
+    def source(k, m):
+        return pool[rng.integers(0, len(pool))]
+    return source
+
+
+def constant_source(code):
+    return lambda k, m: [code] * 48
+
+
+def quick_setup(s, latency=20, modes=None, thresholds=None, busy=None, k=1):
+    s.settings(k, 0, latency=latency, busy=busy, modes=modes, thresholds=thresholds)
+
+
+def standard_thresholds(s):
+    return {m: [int(v) for v in s.rng.integers(0, 24, 48)] for m in range(s.n_modules)}
+
+
+# CASES
+def case_basic(s):
+    modes = {0: mode_word(1), 1: mode_word(2), 2: mode_word(2, 2)}
+    delays = [0, 0, 2]
+    quick_setup(s, modes=modes, thresholds=standard_thresholds(s))
+    s.stream(-1, 160, range(s.n_modules), shower_source(s), delays=delays)
+    for k in list(range(4, 30, 3)) + list(range(40, 60)) + [90, 91, 93, 120]:
+        s.l1a(k, int(s.rng.integers(0, 9)))
+    for k in (5, 30, 50, 100):
+        s.irq(k)
+        s.busy(k)
+    s.at(40, 0)
+    s.write(IRQ_ENABLE, FULL)
+    s.at(150, 0)
+    s.counters()
+    s.command("Q", 165)
+
+
+def case_l1a_flood(s):
+    level = s.events // 2 + 4
+    quick_setup(s, busy=level, modes={0: mode_word(1), 1: mode_word(2), 2: mode_word(2)})
+    s.stream(-1, 340, range(s.n_modules), shower_source(s))
+    s.ready(30, 0, 100)
+    for k in range(30, 30 + s.events + 24):
+        s.l1a(k, 4)
+        s.busy(k)
+    s.ready(30 + s.events + 24, 5, 0)
+    for k in range(30 + s.events + 24, 150):
+        s.l1a(k, 4)
+        s.busy(k)
+    s.windows = True
+    s.at(10, 0)
+    s.write(IRQ_ENABLE, em.IRQ_MISS)
+    for k in (20, 40, 80):
+        s.irq(k)
+    s.at(330, 0)
+    s.counters()
+    s.command("Q", 340)
+
+
+def start_case(latency):
+    def case(s):
+        s.command("M", int(s.rng.integers(1, 1 << 31)))
+
+        # Latency written and applied while the timer is stopped.
+        s.at(-1, 0)
+        s.write(G_L1_LATENCY, latency)
+        s.apply()
+        s.stream(-1, latency + 40, range(s.n_modules), shower_source(s), delays=[0, 3, 6])
+        s.settings(2, 0, modes={1: mode_word(2, 3), 2: mode_word(1, 6)})
+        for k in list(range(0, 12)) + list(range(latency - 2, latency + 12)):
+            s.l1a(k, 4 if k % 2 else 7)
+
+        # A reset, then L1As right after the timer starts again.
+        restart = latency + 45
+        s.command("X", restart - 1, 0, 2)
+        s.at(restart - 1, 2)
+        s.write(G_L1_LATENCY, latency)
+        s.apply()
+        s.stream(restart - 1, restart + latency + 30, range(s.n_modules), shower_source(s))
+        s.l1a(restart - 1, 8)
+        for k in list(range(restart, restart + 8)) + list(range(restart + latency - 1, restart + latency + 8)):
+            s.l1a(k, 2)
+        s.at(restart + latency + 25, 0)
+        s.counters()
+        s.command("Q", restart + latency + 32)
+    return case
+
+
+def case_delays(s):
+    quick_setup(s, modes={0: mode_word(1, 0), 1: mode_word(2, 6), 2: mode_word(1, 3)})
+    s.stream(-1, 100, range(s.n_modules), shower_source(s), delays=[0, 6, 3])
+    s.settings(100, 0, modes={0: mode_word(2, 6), 1: mode_word(1, 0), 2: mode_word(2, 1)})
+    s.stream(100, 200, range(s.n_modules), shower_source(s), delays=[6, 0, 1])
+    for k in list(range(25, 95, 4)) + list(range(100, 130)) + list(range(140, 190, 5)):
+        s.l1a(k, 5)
+    s.at(195, 0)
+    s.counters()
+    s.command("Q", 200)
+
+
+def case_frame_phases(s):
+    quick_setup(s, modes={0: mode_word(1), 1: mode_word(1, 1), 2: mode_word(2)})
+    source = shower_source(s)
+    delays = [0, 1, 0]
+    for k in range(-1, 260):
+        for m in range(s.n_modules):
+            q = (k + 3 * m) % 10
+            if q == 9:
+                continue
+            gaps = int(s.rng.integers(0, 4)) << 2 if k % 3 == 0 else 0
+            start = CYCLES * k + q - 5 - bin(gaps).count("1")
+            s.frame(start // CYCLES, start % CYCLES, m, source(k, m), delay=delays[m], gaps=gaps)
+    for k in range(22, 250, 4):
+        s.l1a(k, k % 9)
+    s.at(255, 0)
+    s.counters()
+    s.command("Q", 262)
+
+
+def case_packet_sizes(s):
+    rng = s.rng
+    quick_setup(s, modes={m: mode_word(2) for m in range(3)})
+    codes = {}
+    for k in range(-1, 340):
+        phase = (k // 20) % 4
+        for m in range(s.n_modules):
+            if phase == 0:
+                values = rng.integers(1, 128, 48)
+            elif phase == 1:
+                values = np.zeros(48, dtype=np.int64)
+            else:
+                values = rng.integers(0, 128, 48)
+            codes[(k, m)] = values
+    s.stream(-1, 340, range(s.n_modules), lambda k, m: codes[(k, m)])
+
+    # Every mode on every module in turn.
+    combos = [(a, b, c) for a in range(3) for b in range(3) for c in range(3)]
+    for i, combo in enumerate(combos[:12]):
+        k = 30 + 25 * i
+        s.settings(k, 1, modes={m: mode_word(combo[m]) for m in range(3)},
+                   thresholds={m: [int(v) for v in rng.integers(0, 128, 48)] for m in range(3)} if i % 3 == 2 else None)
+        for j in (6, 11, 15, 20):
+            s.l1a(k + j, 8)
+
+    # One 45-word packet on an idle store, the L1A sampled at a boundary.
+    s.settings(331, 0, modes={m: mode_word(2) for m in range(3)}, thresholds={m: [0] * 48 for m in range(3)})
+    s.l1a(360 - 1, 8)
+    s.stream(340, 380, range(s.n_modules), constant_source(0x55))
+
+    def check(model, expect):
+        sampled = CYCLES * 360
+        seen = [x for x in model.seen if x.copy.crossing == 360 and len(x.copy.words) == 45]
+        if not seen or seen[0].first_valid != sampled + 35:
+            raise ValueError("the 45-word packet is not on the port 35 cycles after its L1A")
+        return "45-word packet first on the port %d cycles after the sampled L1A" % (seen[0].first_valid - sampled)
+    s.require(check)
+    s.at(385, 0)
+    s.counters()
+    s.command("Q", 390)
+
+
+def case_apply_traffic(s):
+    rng = s.rng
+    quick_setup(s, modes={0: mode_word(2), 1: mode_word(2), 2: mode_word(1)})
+    s.stream(-1, 330, range(s.n_modules), shower_source(s))
+    for i in range(12):
+        k = 30 + 24 * i
+        p = i % 9
+        s.at(k, p)
+        for m in range(s.n_modules):
+            s.write(page(m, 0x00), mode_word(int(rng.integers(0, 3))))
+            for w in range(12):
+                s.write(page(m, 0x40 + 4 * w), int(rng.integers(0, 1 << 32)) & em.THRESHOLD_MASK)
+        s.apply()
+        s.apply()
+        s.write(page(0, 0x44), 0x01010101)
+        s.read(APPLY_STATUS)
+        apply_at = s.cursor
+        for j in range(-2, 4):
+            kk = (apply_at // CYCLES) + j
+            s.l1a(kk, 7 if j % 2 else 5)
+        s.read(page(0, 0x80))
+        s.read(page(1, 0xC4))
+    s.at(325, 0)
+    s.counters()
+    s.command("Q", 332)
+
+
+def case_relock_cuts(s):
+    quick_setup(s, latency=12, modes={0: mode_word(1), 1: mode_word(2), 2: mode_word(2, 1)})
+    warm = 530
+    s.stream(-1, warm + 260, range(s.n_modules), shower_source(s), delays=[0, 0, 1])
+    for j in range(1, 9):
+        k = warm + 24 * j
+        # L1A in crossing k - 1, so P1 is the boundary of k, and the relock lands at P1 + j
+        s.l1a(k - 1, 4)
+        s.relock(k, j - 1)
+        for kk in range(k, k + 14, 3):
+            s.l1a(kk, 6)
+    for k in (warm - 20, warm - 10):
+        s.l1a(k, 1)
+    s.at(warm + 240, 0)
+    s.counters()
+    s.command("Q", warm + 262)
+
+
+def case_ram_errors(s):
+    quick_setup(s, latency=30, modes={m: mode_word(1) for m in range(3)})
+    s.stream(-1, 400, range(s.n_modules), constant_source(0x21))
+    s.at(5, 0)
+    s.write(IRQ_ENABLE, em.IRQ_RING_UNCORR | em.IRQ_STORE_UNCORR)
+
+    # Ring words, flipped in the L1A crossing after their row was written
+    ring_plan = [(0, 3, (1,)), (0, 5, (2, 7)), (1, 10, (34,)), (1, 11, (3, 33)), (2, 0, (0, 38)), (2, 11, (5,)),
+                 (0, 11, (4, 20)), (1, 7, (31,))]
+    k = 60
+    for m, w, bits in ring_plan:
+        s.l1a(k, 6)
+        row = (k - 30 - 1) % em.RING_ROWS
+        macro, addr = em.ring_location(m, row, w)
+        for bit in bits:
+            s.command("V", k, 2, "R", macro, addr, bit)
+        k += 6
+
+    # The BX word of module 0 in row X
+    for bits in ((3,), (4, 9)):
+        s.l1a(k, 6)
+        macro, addr = em.ring_location(0, (k - 30) % em.RING_ROWS, 11)
+        for bit in bits:
+            s.command("V", k, 2, "R", macro, addr, bit)
+        k += 6
+
+    # Stored words held back by a stalled stream: headers, length, codes and the trailer
+    s.ready(k + 2, 0, 100)
+    first = k + 4
+    store_plan = [(0, (1, 2)), (1, (5, 6)), (38, (0, 31)), (20, (7,)), (1, (3,)), (38, (36,)), (10, (12, 13))]
+    for j in range(len(store_plan) + 1):
+        s.l1a(first + j, 3)
+
+    # The first of these packets is partly in the read-ahead buffer already
+    accepted = len(ring_plan) + 3
+    for j, (word, bits) in enumerate(store_plan):
+        slot = (accepted + j) % s.events
+        macro, addr = em.store_location(slot, word)
+        for bit in bits:
+            s.command("V", first + len(store_plan) + 4, 2 + j % 5, "S", macro, addr, bit)
+    s.ready(first + len(store_plan) + 8, 0, 0)
+    for kk in (k - 2, first + 30):
+        s.irq(kk)
+    s.at(first + 40, 0)
+    s.counters()
+    s.command("Q", first + 50)
+
+
+def case_link_bx(s):
+    quick_setup(s, modes={m: mode_word(2) for m in range(3)})
+    source = shower_source(s)
+    for k in range(-1, 260):
+        for m in range(s.n_modules):
+            flip = 0x5A if m == 1 and 80 <= k < 90 else 0
+            offset = 7 if m == 2 and 120 <= k < 150 else 0
+            s.frame(k, 1, m, source(k, m), crc_flip=flip, bx_offset=offset)
+    for k in range(22, 255, 5):
+        s.l1a(k, 5)
+    s.at(3, 0)
+    s.write(IRQ_ENABLE, FULL)
+    for k in (70, 95, 140, 200):
+        s.irq(k)
+        s.at(k, 4)
+        s.read(STATUS)
+        s.read(IRQ_STATUS)
+        s.write(IRQ_STATUS, FULL)
+    s.at(255, 0)
+    s.counters()
+    s.command("Q", 262)
+
+
+def case_l1a_errors(s):
+    # L1As while the timer is stopped; the one in phase 8 of crossing -1 is sampled in crossing 0
+    for p in (0, 4, 8):
+        s.l1a(-1, p)
+    quick_setup(s, latency=10, modes={0: mode_word(1), 1: mode_word(0), 2: mode_word(2)})
+    s.stream(-1, 120, range(s.n_modules), shower_source(s))
+    for k in range(15, 100, 7):
+        s.l1a(k, 1)
+        s.l1a(k, 5)
+    s.l1a(101, 8)
+    s.l1a(102, 0)
+    s.at(3, 0)
+    s.write(IRQ_ENABLE, em.IRQ_L1A_ERR)
+    s.irq(2)
+    s.irq(20)
+    s.at(110, 0)
+    s.counters()
+    s.command("Q", 120)
+
+
+def case_reset_mid_packet(s):
+    quick_setup(s, modes={m: mode_word(1) for m in range(3)})
+    s.stream(-1, 200, range(s.n_modules), shower_source(s))
+    for k in range(25, 40):
+        s.l1a(k, 3)
+    s.ready(30, 0, 40, 77)
+    reset_at = 52
+    s.command("X", reset_at, 3, 5)
+    # first cycle with i_rst_n high is crossing reset_at phase 8
+    s.l1a(reset_at, 8)
+    s.at(reset_at, 8)
+    s.read(STATUS)
+    s.read(EVENT_COUNT)
+    s.settings(reset_at + 2, 0, latency=20, modes={m: mode_word(2) for m in range(3)})
+    for k in range(reset_at + 25, reset_at + 40):
+        s.l1a(k, 2)
+    s.ready(reset_at + 1, 0, 0)
+    s.busy(reset_at + 1)
+    s.irq(reset_at + 1)
+    s.at(reset_at + 120, 0)
+    s.counters()
+    s.command("Q", reset_at + 130)
+
+
+def case_long_stall(s):
+    quick_setup(s, busy=16, modes={m: mode_word(2) for m in range(3)})
+    s.stream(-1, 420, range(s.n_modules), shower_source(s))
+    s.ready(25, 0, 100)
+    for k in range(25, 250, 4):
+        s.l1a(k, 6)
+    for k in range(20, 300, 5):
+        s.busy(k)
+    s.ready(230, 3, 0)
+    s.at(200, 0)
+    s.read(STATUS)
+    s.at(410, 0)
+    s.counters()
+    s.command("Q", 420)
+
+
+def case_upsets(s):
+    rng = s.rng
+    quick_setup(s, modes={0: mode_word(1), 1: mode_word(2), 2: mode_word(2, 1)}, thresholds=standard_thresholds(s))
+    length = 3000
+    s.stream(-1, length + 20, range(s.n_modules), shower_source(s), delays=[0, 0, 1])
+    s.ready(10, 0, 30, 5)
+    for k in range(20, length):
+        if rng.random() < 0.12:
+            s.l1a(k, int(rng.integers(0, 9)))
+        s.command("U", k, int(rng.integers(0, 9)))
+    used = set()
+    for k in range(64, length, 64):
+        if (k // 64) % 2:
+            m, w = int(rng.integers(0, s.n_modules)), int(rng.integers(0, 12))
+            macro, addr = em.ring_location(m, (k - 1) % em.RING_ROWS, w)
+            s.command("V", k, 5, "R", macro, addr, int(rng.integers(0, 39)))
+        else:
+            while True:
+                macro, addr = int(rng.integers(0, 10)), int(rng.integers(0, em.SLOT_ROWS * s.events))
+                if (macro, addr) not in used:
+                    used.add((macro, addr))
+                    break
+            s.command("V", k, 5, "S", macro, addr, int(rng.integers(0, 39)))
+    s.at(length + 10, 0)
+    seu = [s.read(COUNTER["SEU"], 0)] + [s.read(page(m, 0xF0), 0) for m in range(s.n_modules)]
+    s.command("C", seu)
+    s.counters()
+    s.command("Q", length + 20)
+
+
+def case_registers(s):
+    n = s.n_modules
+    s.at(-1, 0)
+    s.read(ID)
+    s.read(PARAMS)
+    s.at(0, 0)
+    for addr in (CTRL, APPLY, APPLY_STATUS, STATUS, IRQ_STATUS, IRQ_ENABLE, EVENT_COUNT, G_L1_LATENCY, G_BCR, G_LINK,
+                 G_BUSY, 0x060, 0x064, 0x068, 0x06C):
+        s.read(addr)
+    for name in em.GLOBAL_COUNTERS:
+        s.read(COUNTER[name])
+    for m in range(3):
+        for offset in [0x00, 0x80, 0xF0, 0xF4, 0xF8, 0xFC] + [0x40 + 4 * w for w in range(12)] + [0xC0, 0xEC]:
+            s.read(page(m, offset))
+
+    # PSLVERR
+    s.at(20, 0)
+    for addr in (0x024, 0x03C, 0x050, 0x070, 0x0A8, 0x0FC, page(0, 0x04), page(0, 0x3C), page(0, 0x70), page(0, 0x84),
+                 page(n, 0x00), 0x400, 0x800, 0xFFC):
+        s.read(addr)
+        s.write(addr, 0)
+    for addr in (ID, PARAMS, APPLY_STATUS, STATUS, EVENT_COUNT, 0x060, 0x06C, COUNTER["L1A"], COUNTER["RELOCK_CUT"],
+                 page(0, 0x80), page(0, 0xC0), page(0, 0xF8)):
+        s.write(addr, 0x12345678)
+    for data in (7, 501, 0x1FF, 0):
+        s.write(G_L1_LATENCY, data)
+    s.write(G_BUSY, s.events + 1)
+    s.write(G_BUSY, 0x3F)
+    s.write(page(0, 0x00), 3)
+    s.write(page(0, 0x00), 0x71)
+    s.read(G_L1_LATENCY)
+    s.read(G_BUSY)
+    s.read(page(0, 0x00))
+
+    # Field widths and unused bits
+    s.at(40, 0)
+    s.write(G_L1_LATENCY, 8)
+    s.write(G_L1_LATENCY, 500)
+    s.write(G_BCR, FULL)
+    s.write(G_LINK, FULL)
+    s.write(G_BUSY, s.events)
+    s.write(G_BUSY, 0)
+    s.write(IRQ_ENABLE, FULL)
+    s.write(page(0, 0x00), 0xFFFFFF82 & ~0x70)
+    s.write(page(n - 1, 0x00), 0x61)
+    s.write(page(0, 0x40), FULL)
+    s.write(page(n - 1, 0x6C), 0x01020304)
+    for addr in (G_L1_LATENCY, G_BCR, G_LINK, G_BUSY, IRQ_ENABLE, page(0, 0x00), page(n - 1, 0x00), page(0, 0x40),
+                 page(n - 1, 0x6C)):
+        s.read(addr)
+
+    # APPLY, a second APPLY while pending, stalled shadow writes, APPLY of 0
+    s.at(50, 4)
+    s.write(APPLY, 0)
+    s.read(APPLY_STATUS)
+    s.write(APPLY, 1)
+    s.write(APPLY, 1)
+    s.read(APPLY_STATUS)
+    s.write(G_BUSY, 3)
+    s.read(0x06C)
+    s.read(page(0, 0x80))
+    s.read(page(n - 1, 0xEC))
+    s.write(G_BCR, 0)
+    s.write(G_LINK, 0x33)
+    s.write(page(0, 0x00), 2)
+    s.write(page(n - 1, 0x00), 2)
+    s.write(G_L1_LATENCY, 100)
+    s.write(G_BUSY, s.events)
+    s.apply()
+    s.read(APPLY_STATUS)
+    s.at(54, 0)
+    for addr in (0x060, 0x064, 0x068, 0x06C, APPLY_STATUS):
+        s.read(addr)
+
+    # Counters, clear, write-1-to-clear
+    s.stream(-1, 200, range(n), shower_source(s))
+    for k in range(110, 160, 2):
+        s.l1a(k, 2)
+    s.l1a(150, 5)
+    s.at(165, 0)
+    s.counters()
+    s.write(IRQ_STATUS, em.IRQ_L1A_ERR)
+    s.read(IRQ_STATUS)
+    s.write(CTRL, 1 << 8)
+    s.counters()
+    s.write(CTRL, 1)
+    s.read(STATUS)
+    s.at(175, 0)
+    s.read(STATUS)
+    s.read(page(0, 0xFC))
+    s.command("Q", 260)
+
+
+def case_long(s):
+    rng = s.rng
+    length = 100000
+    quick_setup(s, latency=120, busy=28, modes={0: mode_word(1), 1: mode_word(2), 2: mode_word(2, 2)},
+                thresholds=standard_thresholds(s))
+    source = shower_source(s)
+    realign, loss, bcr, relock, change = 30000, 60000, 45000, 75000, 52000
+    s.at(realign, 4)
+    s.write(CTRL, 1 << 1)
+    s.command("B", bcr, 5)
+    s.relock(relock, 3)
+    s.settings(change, 2, latency=260)
+    for k in range(-1, length + 40):
+        for m in range(s.n_modules):
+            flip = 0x81 if m == 2 and loss <= k < loss + 40 else 0
+            s.frame(k, 1, m, source(k, m), delay=2 if m == 2 else 0, crc_flip=flip)
+
+    # L1As at 1 in 40 on average, with bursts past the store depth
+    k = 20
+    while k < length - 300:
+        if rng.random() < 0.004:
+            for j in range(int(rng.integers(s.events, s.events + 20))):
+                s.l1a(k + j, int(rng.integers(0, 9)))
+            k += s.events + 40
+        else:
+            k += int(rng.geometric(1 / 40.0))
+            s.l1a(k, int(rng.integers(0, 9)))
+
+    # Backpressure: random percent, with long stalls
+    k = 50
+    while k < length:
+        if rng.random() < 0.1:
+            s.ready(k, 0, 100)
+            k += int(rng.integers(20, 200))
+        else:
+            s.ready(k, int(rng.integers(0, 9)), int(rng.integers(0, 60)), int(rng.integers(1, 1 << 32)))
+            k += int(rng.integers(100, 2000))
+    s.ready(length, 0, 0)
+    s.windows = True
+    for k in range(1000, length, 5000):
+        s.busy(k)
+    s.at(length + 30, 0)
+    s.counters()
+    s.command("Q", length + 40)
+
+
+CASES = {
+    "basic": (3, 32, 1, case_basic),
+    "basic_m1": (1, 32, 2, case_basic),
+    "basic_m2": (2, 32, 3, case_basic),
+    "basic_e4": (3, 4, 4, case_basic),
+    "l1a_flood": (3, 32, 5, case_l1a_flood),
+    "start_l8": (3, 32, 6, start_case(8)),
+    "start_l500": (3, 32, 7, start_case(500)),
+    "delays": (3, 32, 8, case_delays),
+    "frame_phases": (3, 32, 9, case_frame_phases),
+    "packet_sizes": (3, 32, 10, case_packet_sizes),
+    "apply_traffic": (3, 32, 11, case_apply_traffic),
+    "relock_cuts": (3, 32, 12, case_relock_cuts),
+    "ram_errors": (3, 32, 13, case_ram_errors),
+    "link_bx": (3, 32, 14, case_link_bx),
+    "l1a_errors": (3, 32, 15, case_l1a_errors),
+    "reset_mid_packet": (3, 32, 16, case_reset_mid_packet),
+    "long_stall": (3, 32, 17, case_long_stall),
+    "upsets": (3, 32, 18, case_upsets),
+    "registers": (3, 32, 19, case_registers),
+    "registers_m2_e8": (2, 8, 20, case_registers),
+    "long_100k": (3, 32, 21, case_long),
+}
+
+
+# UTILIZATION WINDOWS
+def windows(model, minimum=60):
+    """Stretches of a backlog, from the first valid word to the end, long enough to measure throughput."""
+    pending, valid, ready = model.trace_pending, model.trace_valid, model.trace_ready
+    found = []
+    start = None
+    for index in range(len(pending) + 1):
+        on = index < len(pending) and pending[index]
+        if on and start is None:
+            start = index
+        elif not on and start is not None:
+            first = start
+            while first < index and not valid[first]:
+                first += 1
+            if index - first >= minimum:
+                found.append((first, index - first))
+            start = None
+    words = cycles = 0
+    for first, count in found:
+        for index in range(first, first + count):
+            if ready[index]:
+                cycles += 1
+                words += valid[index]
+    return found, words, cycles
+
+
+# OUTPUT
+def build(name, seed=None):
+    n_modules, events, default_seed, function = CASES[name]
+    scenario = Scenario(n_modules, events, default_seed if seed is None else seed)
+    function(scenario)
+    last = max([c[1] for c in scenario.commands if c[0] == "Q"] + [scenario.cursor // CYCLES + 3])
+    scenario.commands = [c for c in scenario.commands if c[0] != "Q"] + [("Q", last)]
+    scenario.commands = resolve_frames(scenario, CYCLES * (last + 1)) + scenario.commands
+    model = em.Model(n_modules, events)
+    expect = model.run(scenario.commands)
+    scenario.results = [check(model, expect) for check in scenario.checks]
+    if scenario.windows:
+        found, words, cycles = windows(model)
+        for first, count in found:
+            t = first - em.RESET_LEAD
+            expect.append("G %d %d %d" % (t // CYCLES, t % CYCLES, count))
+        share = words / cycles if cycles else 0.0
+        scenario.results.append("utilization expected by the model: %d/%d %.2f%% over %d windows" % (
+            words, cycles, 100 * share, len(found)))
+        if share < UTILIZATION_TARGET:
+            raise ValueError("%s: the model expects utilization %.4f, below the target" % (name, share))
+    return scenario, model, expect
+
+
+def order_key(command):
+    kind = command[0]
+    if kind in ("M", "Q"):
+        return (0 if kind == "M" else 1 << 40, 0)
+    if kind == "N":
+        return (CYCLES * command[1] - 1, 0)
+    return (CYCLES * command[1] + (command[2] if len(command) > 2 else 0), 1)
+
+
+def stimulus_lines(scenario):
+    lines = ["P %d %d" % (scenario.n_modules, scenario.events)]
+    for command in scenario.commands:
+        kind = command[0]
+        if kind == "F":
+            _, k, p, m, gaps, words = command
+            lines.append("F %d %d %d %d %s" % (k, p, m, gaps, " ".join("%016x" % w for w in words)))
+        elif kind == "J":
+            lines.append("J %d %d %d %016x" % command[1:])
+        elif kind == "W":
+            lines.append("W %d %d %03x %08x" % command[1:])
+        elif kind == "R":
+            lines.append("R %d %d %03x" % command[1:4])
+        elif kind in ("B", "S", "U", "T"):
+            lines.append("%s %d %d" % command)
+        elif kind in ("N", "Q", "M"):
+            lines.append("%s %d" % command)
+        elif kind == "X":
+            lines.append("X %d %d %d" % command[1:])
+        elif kind == "Y":
+            lines.append("Y %d %d %d %d" % command[1:])
+        elif kind == "V":
+            lines.append("V %d %d %s %d %d %d" % command[1:])
+    return lines
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("name", nargs="?")
+    parser.add_argument("--list", action="store_true")
+    parser.add_argument("--seed", type=int)
+    parser.add_argument("--out")
+    args = parser.parse_args()
+    if args.list:
+        for name, (n_modules, events, _, _) in CASES.items():
+            print(name, n_modules, events)
+        return
+    if not args.name or not args.out or args.name not in CASES:
+        parser.error("give a case name from --list and --out")
+    scenario, model, expect = build(args.name, args.seed)
+    os.makedirs(args.out, exist_ok=True)
+    with open(os.path.join(args.out, "stim.txt"), "w") as handle:
+        handle.write("\n".join(stimulus_lines(scenario)) + "\n")
+    with open(os.path.join(args.out, "expect.txt"), "w") as handle:
+        handle.write("\n".join(expect) + "\n")
+    notes = model.notes
+    print("%s: %d packets, %d accepted, %d missed, %d cut, %d before the start, %d L1A errors" % (
+        args.name, len(model.seen), notes["accepted"], notes["missed"], notes["cut"], notes["before"],
+        notes["l1a_errors"]))
+    for line in scenario.results:
+        print(line)
+
+
+if __name__ == "__main__":
+    main()

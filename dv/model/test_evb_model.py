@@ -1,0 +1,146 @@
+import os
+import sys
+import zlib
+
+import pytest
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import evb_model as em  # noqa: E402
+import gen_evb_case as gen  # noqa: E402
+
+
+def words_bytes(words):
+    return b"".join(w.to_bytes(4, "big") for w in words)
+
+
+# CRC-32
+@pytest.mark.parametrize("words", [[], [0], [0xEB000000, 0x00000E31], list(range(1, 45))])
+def test_crc_matches_zlib(words):
+    assert em.crc32_words(words) == zlib.crc32(words_bytes(words))
+
+
+def test_crc_of_reference_string():
+    assert zlib.crc32(b"123456789") == 0xCBF43926
+    assert em.crc32_words([0x31323334, 0x35363738]) == zlib.crc32(b"12345678")
+
+
+# PACKING
+def test_raw_subpacket_has_eleven_words():
+    codes = list(range(48))
+    words = em.subpacket(1, em.MODE_RAW, 0, 0x123, codes)
+    assert len(words) == 12
+    assert words[0] == (1 << 30) | (0x123 << 18) | (48 << 12) | (1 << 10)
+    assert words[1] >> 25 == 0 and (words[1] >> 18) & 0x7F == 1
+    assert words[11] & 0xFFFF == 0
+
+
+def test_zero_suppressed_all_and_none_kept():
+    full = em.subpacket(0, em.MODE_ZS, 0, 0, [127] * 48, [0] * 48)
+    assert len(full) == 1 + 2 + 11
+    assert full[1] == 0xFFFFFFFF and full[2] == 0xFFFF0000
+    empty = em.subpacket(2, em.MODE_ZS, 0, 0, [5] * 48, [5] * 48)
+    assert empty == [(2 << 30) | (2 << 10), 0, 0]
+
+
+def test_kept_codes_are_packed_across_words():
+    codes = [0] * 48
+    codes[0], codes[33], codes[47] = 0x7F, 0x01, 0x40
+    words = em.subpacket(0, em.MODE_ZS, 0, 0, codes, [0] * 48)
+    assert words[1] == 1 << 31
+    assert words[2] == (1 << 30) | (1 << 16)
+    assert words[3] == (0x7F << 25) | (0x01 << 18) | (0x40 << 11)
+    assert (words[0] >> 12) & 0x3F == 3
+
+
+def test_header_only_subpacket_with_flags():
+    words = em.subpacket(1, em.MODE_RAW, em.FLAG_STALE | em.FLAG_NO_FRAME, 0, list(range(48)))
+    assert words == [(1 << 30) | (1 << 10) | 9]
+
+
+def test_packet_lengths():
+    assert len(em.packet(5, 0, 0, 0, relock=1)) == 3
+    subs = [em.subpacket(m, em.MODE_ZS, 0, 0, [100] * 48, [0] * 48) for m in range(3)]
+    words = em.packet(7, 0x5A, 3, 7, subpackets=subs)
+    assert len(words) == 45
+    assert (words[1] >> 3) & 0x3F == 45
+    assert words[1] >> 20 == 0x5A and (words[1] >> 12) & 0xFF == 3 and (words[1] >> 9) & 7 == 7
+    assert words[0] == 0xEB000007
+    assert words[-1] == zlib.crc32(words_bytes(words[:-1]))
+
+
+def test_ring_words_carry_the_code_vector():
+    codes = [(7 * i + 3) & 0x7F for i in range(48)]
+    vector = 0
+    for code in codes:
+        vector = (vector << 7) | code
+    words = em.ring_row_words(vector, 0xABC, 1, 1, 0x55, 0x123)
+    assert words[:10] + [words[10] >> 16] == em.pack_codes(codes)[:10] + [em.pack_codes(codes)[10] >> 16]
+    assert words[11] == (0x55 << 25) | 0x123
+    assert em.frame_codes(vector) == codes
+
+
+# SCHEDULES
+def run(commands, n_modules=3, events=32):
+    model = em.Model(n_modules, events)
+    expect = model.run(commands)
+    return model, expect
+
+
+def test_latency_of_a_45_word_packet():
+    scenario, model, _ = gen.build("packet_sizes")
+    seen = [x for x in model.seen if len(x.copy.words) == 45 and x.copy.crossing == 360]
+    assert seen[0].first_valid == em.CYCLES * 360 + 35
+
+
+def test_before_start_packet_and_readout_timing():
+    # L1A on the pin in crossing 3 phase 3: sampled in crossing 3, P1 is the boundary of crossing 4
+    model, expect = run([("T", 3, 3), ("Q", 12)])
+    assert len(model.seen) == 1
+    words = model.seen[0].words
+    assert len(words) == 6
+    assert words[1] == (6 << 3) | (7 << 9) | 1
+    assert all(w == (m << 30) | (2 << 10) | em.FLAG_NO_FRAME for m, w in enumerate(words[2:5]))
+    assert model.seen[0].first_valid == em.CYCLES * 4 + 21 + 1
+
+
+def test_ready_low_holds_the_stream_and_skid():
+    # With ready low the output register and the skid register fill, and 20 words wait in the buffer.
+    commands = [("T", 3, 3), ("T", 4, 3), ("T", 5, 3), ("T", 6, 3), ("Y", 0, 0, 100, 1), ("Y", 30, 0, 0, 1), ("Q", 50)]
+    model, _ = run(commands)
+    assert [len(x.words) for x in model.seen] == [6, 6, 6, 6]
+    stalled = model.trace_valid[em.CYCLES * 20 + em.RESET_LEAD]
+    assert stalled == 1
+
+
+def test_two_l1as_in_one_crossing_and_stopped_timer():
+    model, expect = run([("T", -1, 2), ("T", 3, 1), ("T", 3, 4), ("R", 5, 0, gen.COUNTER["L1A_ERR"]),
+                         ("R", 5, 2, gen.COUNTER["L1A"]), ("Q", 12)])
+    assert "A 0 00000002 ffffffff 0" in expect
+    assert "A 1 00000001 ffffffff 0" in expect
+
+
+def test_miss_accounting_with_four_slots():
+    # Ready low: three 6-word packets leave the store for the buffer and the output stage, the next four
+    # fill the slots, and the last three L1As are missed.
+    stall = [("Y", 0, 0, 100, 1)] + [("T", k, 2) for k in range(1, 11)]
+    model, expect = run(stall + [("R", 15, 0, gen.COUNTER["MISS"]), ("Y", 20, 0, 0, 1), ("T", 40, 2), ("Q", 60)],
+                        events=4)
+    assert "A 0 00000003 ffffffff 0" in expect
+    numbers = [x.words[0] & 0xFFFFFF for x in model.seen]
+    misses = [(x.words[1] >> 12) & 0xFF for x in model.seen]
+    assert numbers == [0, 1, 2, 3, 4, 5, 6, 10]
+    assert misses == [0] * 7 + [3]
+    assert all(x.state == 1 for x in model.seen)
+
+
+def test_xorshift_ready_generator():
+    model = em.Model(1, 4)
+    model.ready_changes = __import__("collections").deque([(0, 50, 0)])
+    model.ready_percent = 0
+    model.ready_state = 1
+    x = 1
+    for t in range(100):
+        x ^= (x << 13) & 0xFFFFFFFF
+        x ^= x >> 17
+        x ^= (x << 5) & 0xFFFFFFFF
+        assert model.ready_pin(t) == (x % 100 >= 50)
