@@ -76,13 +76,13 @@ UNIT_PARAMS_cfg_swap = N_MODULES 1 N_LANES 4
 UNIT_PARAMS_cfg_settings = MODULE_INDEX 0 N_LANES 4
 # EVENT BUFFER
 # make synth BLOCK=evb synthesizes the event buffer with its RAM macros instead of the
-# concentrator. The macro's Verilog view only declares its ports, because the flow blackboxes
-# every cell of ADDITIONAL_LIBS.
+# concentrator. The flow blackboxes every cell of ADDITIONAL_LIBS, and the PDK's Verilog view of
+# the macro carries parameters that its liberty view lacks, so only its ports are declared here.
 ifeq ($(BLOCK),evb)
 export DESIGN_NAME = vae_evb_top
 export DESIGN_NICKNAME = vae_evb_top
 export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell grep -v '^\s*$$' $(RTL_DIR)/evb.f)) \
-  $(FLOW_HOME)/platforms/asap7/verilog/fakeram7_2048x39.v
+  $(SYN_DIR)/fakeram7_2048x39_ports.v
 export VERILOG_DEFINES = -D VAE_ASAP7_MACROS
 export ADDITIONAL_LEFS = $(FLOW_HOME)/platforms/asap7/lef/fakeram7_2048x39.lef
 export ADDITIONAL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib

@@ -6,14 +6,8 @@ set block [expr {[info exists ::env(BLOCK)] ? $::env(BLOCK) : ""}]
 # about 800,000 bits.
 if {$block eq "evb"} {
   set top vae_evb_top
-  set stub $build/elab_fakeram_stub.v
-  set handle [open $stub w]
-  puts $handle "module fakeram7_2048x39 (output \[38:0\] rd_out, input \[10:0\] addr_in,"
-  puts $handle "  input we_in, input \[38:0\] wd_in, input clk, input ce_in);"
-  puts $handle "endmodule"
-  close $handle
   yosys read_slang -D SYNTHESIS -D VAE_ASAP7_MACROS --ignore-assertions --keep-hierarchy \
-    --blackboxed-module fakeram7_2048x39 -F rtl/evb.f $stub --top $top \
+    --blackboxed-module fakeram7_2048x39 -F rtl/evb.f syn/fakeram7_2048x39_ports.v --top $top \
     -GN_MODULES=$::env(N_MODULES) -GEVENTS=$::env(EVENTS)
 } else {
   set top vae_top

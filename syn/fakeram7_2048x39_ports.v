@@ -1,0 +1,10 @@
+// Port declaration of the ASAP7 fakeram7_2048x39 macro, read as a black box.
+module fakeram7_2048x39 (
+    output [38:0] rd_out,
+    input  [10:0] addr_in,
+    input         we_in,
+    input  [38:0] wd_in,
+    input         clk,
+    input         ce_in
+);
+endmodule
