@@ -125,7 +125,7 @@ def main():
         with TABLE.open() as handle:
             existing = list(csv.DictReader(handle, delimiter="\t"))
     taken = {(row["file"], int(row["line"])) for row in existing}
-    next_id = len(existing) + 1
+    next_id = max((int(row["id"][1:]) for row in existing), default=0) + 1
     rows = list(existing)
     want_control = True
     for unit, (share, test) in draw_units.items():
