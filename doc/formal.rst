@@ -53,9 +53,29 @@ A proof in bmc mode is bounded, and its depth is the number of clock cycles from
      - prove, k-induction depth 1, smtbmc with Bitwuzla, with four descriptor slots, and bmc depth 36 (four crossings) with sixteen, depth 90 under ``make formal-deep``
      - N_MODULES 1, N_LANES 4, fixed-record rings and lane formatter replaced by empty stand-ins
      - 306 s with four slots, 130 s with sixteen, deep not finished
+   * - event buffer: the descriptor queue never loses, duplicates or reorders an accepted L1A, each copy start carries its own event number, miss field and slot, and occupancy equals accepted minus freed
+     - ``evb_queue`` (task ``order``)
+     - prove, abc pdr
+     - EVENTS 4
+     - about 50 s
+   * - event buffer: accepted plus missed L1As equal the valid ones, and the event counter equals the valid L1As
+     - ``evb_queue`` (task ``account``)
+     - prove, k-induction depth 2, smtbmc with Yices
+     - EVENTS 4
+     - 3 s
+   * - event buffer: the copy reads the row written for each module's input crossing (every macro enable and address in every cycle, writes of row a in phase k of crossing a + 1)
+     - ``evb_ring_row``
+     - prove, k-induction depth 24, smtbmc with Yices
+     - N_MODULES 2, macros and SECDED decoder replaced by stand-ins with free outputs, relock boundaries at least 18 cycles apart
+     - 13 s
+   * - event buffer: the stream holds data and last while valid is high and ready low, and no row is read or word sent before its packet is copied
+     - ``evb_stream``
+     - prove, k-induction depth 4, smtbmc with Yices, and three covers within 16 cycles
+     - EVENTS 4, store replaced by a stand-in with free outputs and no double-bit errors
+     - 5 s, covers 2 s
 
 The times are wall-clock times of one ``make formal`` run with two jobs on the shared build machine, so they move with its load, and a proof with several tasks runs them one after another.
-The run took 11 min 48 s beside two layouts and a parameter sweep, and the seven proofs used about 22 CPU minutes.
+The run took 11 min 48 s beside two layouts and a parameter sweep, and the seven concentrator proofs used about 22 CPU minutes. The event buffer proofs were timed one by one.
 ``sched_guarantee`` took 176 s in an earlier run, which read the allocator before its scan was rebuilt as balanced trees.
 The harness of ``sched_slots`` follows the formatter's lane register, which a relock flush clears.
 Its harness assumes that a flush falls only on phase 0 and never right after the last phase, because the timer flushes only at a relock boundary.

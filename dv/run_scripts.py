@@ -16,9 +16,10 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 # Longest first, by the CPU time of each script under make ci. A script missing from the list
 # starts before these, because its time is not known yet.
 LONGEST_FIRST = {
-    "unit": ["cfg", "sched", "input", "encoder", "select", "secded", "health", "timer", "tmr"],
+    "unit": ["cfg", "sched", "input", "evb_ring", "encoder", "evb_readout", "evb_cfg", "evb_pack",
+             "select", "evb_trigger", "secded", "health", "timer", "tmr"],
     "formal": ["sched_guarantee", "sched_words", "sched_region", "sched_scan", "sched_slots",
-               "bank_swap", "tmr_voter"],
+               "evb_queue", "bank_swap", "evb_ring_row", "evb_stream", "tmr_voter"],
 }
 
 
