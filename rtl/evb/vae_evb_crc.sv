@@ -79,6 +79,19 @@ module vae_evb_crc
     return result;
   endfunction
 
+  // An AND-OR pick, because an indexed read of a constant table is turned into a ROM that the
+  // flow's memory check refuses.
+  function automatic logic [WORD_W-1:0][WORD_W-1:0] pick(
+      input logic [STORE_MACROS:0][WORD_W-1:0][WORD_W-1:0] matrices,
+      input logic [FILL_W-1:0] index);
+    logic [WORD_W-1:0][WORD_W-1:0] matrix;
+    matrix = '0;
+    for (int n = 0; n <= STORE_MACROS; n++) begin
+      matrix |= matrices[n] & {(WORD_W * WORD_W) {index == FILL_W'(n)}};
+    end
+    return matrix;
+  endfunction
+
   localparam logic [WORD_W-1:0][ROW_BITS-1:0] ROW_MATRIX = row_matrix();
   localparam logic [STORE_MACROS:0][WORD_W-1:0][WORD_W-1:0] FORWARD = word_steps(1'b0);
   localparam logic [STORE_MACROS:0][WORD_W-1:0][WORD_W-1:0] BACKWARD = word_steps(1'b1);
@@ -197,8 +210,8 @@ module vae_evb_crc
   logic [STORE_MACROS-1:0][WORD_W-1:0] data_nxt;
 
   assign crc_seed  = (write_row == '0) ? CRC32_INIT : crc_r;
-  assign crc_kept  = apply(FORWARD[write_fill], crc_seed);
-  assign crc_added = apply(BACKWARD[FILL_W'(STORE_MACROS)-write_fill], row_crc_r);
+  assign crc_kept  = apply(pick(FORWARD, write_fill), crc_seed);
+  assign crc_added = apply(pick(BACKWARD, FILL_W'(STORE_MACROS) - write_fill), row_crc_r);
   assign crc_nxt   = crc_kept ^ crc_added;
 
   always_comb begin
