@@ -9,6 +9,7 @@ That change got the same kind of review and added the T-rows.
 A code review of the landed block added the C-rows.
 Each row gives the failing case, its severity, the fix now in the specification or the reason for none, and the test that covers it.
 Tests named ``top:NAME`` are top-level cases run by ``make test``, ``unit:NAME`` are unit testbenches and ``formal:NAME`` are proofs run by ``make formal``.
+Cases named ``evb:NAME`` are top-level cases of the event buffer, also run by ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -149,3 +150,45 @@ Tests named ``top:NAME`` are top-level cases run by ``make test``, ``unit:NAME``
      - low
      - Every read returns the value held in the cycle of its setup phase.
      - ``top:first_strobe``
+
+Event buffer
+------------
+
+The plan of the event buffer was reviewed in the same way, with the requirements, its own plan and the plan of the concentrator at hand.
+The port budgets of the ring and store macros, the overwrite margin at an L1 latency of 500 with a module delay of 6, and the 45-word packet were recomputed and found to fit.
+The review showed the faults below, and each fix is in the specification of the event buffer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - EB-1
+     - Two upsets hit word 17 of a stored packet during a long stall. A readout that computes the CRC while sending would cover the wrong word with a fresh CRC, and a hit on the length word would put the last flag on the wrong word and run into the next slot.
+     - high
+     - The copy computes the CRC and stores it with the packet. Length and framing come from the triplicated descriptor. A word with a double-bit error is sent as zero and counted, so the receiver's CRC check fails while the framing holds.
+     - ``evb:ram_errors``, ``unit:evb_readout``
+   * - EB-2
+     - A link frame ends in phase 1. Frame a is captured in crossing a, and row a is written in phases 0 to 3 of crossing a + 1, when frame a + 1 reloads a single holding register, so the later sub-rows get the next crossing's cells under a matching tag.
+     - high
+     - Each module has a capture register and a write register, and the write register takes over from the capture register at the boundary.
+     - ``evb:frame_phases``, ``unit:evb_ring``
+   * - EB-3
+     - The timer starts at crossing 0 with an L1 latency of 8, and an L1A arrives in crossing 3. Crossing X = -5 reads row 507, which was never written, so ECC counts false errors and the packet cannot be predicted.
+     - medium
+     - A saturating count of crossings since the start. An event before the start reads no RAM and gives a defined packet (BX 0, before-start flag, every module without a frame). A row counts ECC results only when it passes the tag and start checks.
+     - ``evb:start_l8``, ``evb:start_l500``, ``unit:evb_ring``
+   * - EB-4
+     - Module 1's 48 thresholds are reloaded in 12 APB writes with beam on, and events pick up a mix of old and new thresholds. A copy that spans a boundary could also take its mode and thresholds from different crossings.
+     - medium
+     - Shadow settings with an apply command at a crossing boundary, and every event uses the settings of the crossing after its L1A, latched at its first boundary.
+     - ``evb:apply_traffic``, ``unit:evb_pack``
+   * - EB-5
+     - A relock cuts the crossing while an event's ring reads or a row write are under way. The descriptor stays queued and the readout sends stale slot contents or a half-written row.
+     - medium
+     - Every descriptor has a copied bit that the readout waits for. A copy cut by a relock gives a header-only packet with the relock flag, and the row tag is written last, so a cut row fails its check.
+     - ``evb:relock_cuts``, ``unit:evb_ring``, ``unit:evb_pack``, ``formal:evb_stream``
