@@ -4,6 +4,7 @@ set -euo pipefail
 
 HERE="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 RTL="$(cd "${HERE}/../../../rtl" && pwd)"
+TB="$(cd "${HERE}/../../tb" && pwd)"
 BUILD="${BUILD:-${TMPDIR:-/tmp}/vae_unit_evb_ring}"
 
 FILES=(
@@ -18,6 +19,12 @@ FILES=(
   input/vae_aligner.sv
   evb/vae_evb_input.sv
   evb/vae_evb_ring.sv
+)
+
+# upset hooks bound into every vae_tmr_reg
+TB_FILES=(
+  vae_tb_pkg.sv
+  vae_tb_upset.sv
 )
 
 # RUNS
@@ -35,7 +42,7 @@ build() {
     --x-initial unique --x-assign unique -Wno-fatal \
     --top-module tb_evb_ring -GN_MODULES="${modules}" --Mdir "${BUILD}/obj_m${modules}" \
     -MAKEFLAGS "OPT_FAST=-O1" \
-    "${FILES[@]/#/${RTL}/}" "${HERE}/tb_evb_ring.sv" > "${BUILD}/build_m${modules}.log" 2>&1 || {
+    "${FILES[@]/#/${RTL}/}" "${TB_FILES[@]/#/${TB}/}" "${HERE}/tb_evb_ring.sv" > "${BUILD}/build_m${modules}.log" 2>&1 || {
     tail -n 40 "${BUILD}/build_m${modules}.log"
     echo "FAIL: build for N_MODULES=${modules}"
     exit 1

@@ -9,6 +9,9 @@ module tb_evb_ring;
   localparam int unsigned DEPTH = RING_MACRO_DEPTH;
   localparam int unsigned REPORT_LIMIT = 20;
   localparam int unsigned HISTORY = 8;
+  localparam int unsigned RING_GROUP = N_MODULES;
+  localparam int unsigned TIMER_GROUP = N_MODULES + 1;
+  localparam int unsigned GROUPS = N_MODULES + 2;
 
   // DESIGN
   logic clk;
@@ -33,6 +36,8 @@ module tb_evb_ring;
   evb_row_t [N_MODULES-1:0] row;
   bx_t row_bx;
   logic [N_MODULES-1:0] locked;
+  logic [N_MODULES-1:0] crc_err;
+  logic [N_MODULES-1:0] lock_loss;
   logic [N_MODULES-1:0] input_seu;
   logic result_valid;
   evb_copy_t result_copy;
@@ -77,8 +82,8 @@ module tb_evb_ring;
       .o_row         (row),
       .o_row_bx      (row_bx),
       .o_locked      (locked),
-      .o_crc_err     (),
-      .o_lock_loss   (),
+      .o_crc_err     (crc_err),
+      .o_lock_loss   (lock_loss),
       .o_seu         (input_seu)
   );
 
@@ -117,6 +122,7 @@ module tb_evb_ring;
   int cycles = 40000;
   int reset_at = 20000;
   int copy_percent = 40;
+  int upset_percent = 3;
   int max_latency = 60;
   int errors = 0;
   int cycle = 0;
@@ -136,6 +142,9 @@ module tb_evb_ring;
   int count_cut_writes = 0;
   int relocks = 0;
   int frames_stored = 0;
+  int upsets = 0;
+  int crc_errors = 0;
+  int lock_losses = 0;
 
   task automatic fail(input string what);
     errors++;
@@ -346,7 +355,11 @@ module tb_evb_ring;
   } row_model_t;
 
   bit a_locked[N_MODULES];
+  bit a_crc_err[N_MODULES];
+  bit a_lock_loss[N_MODULES];
   bit locked_before[N_MODULES];
+  bit crc_err_before[N_MODULES];
+  bit lock_loss_before[N_MODULES];
   int a_index[N_MODULES];
   int a_streak[N_MODULES];
   logic [LINK_W-1:0] a_words[N_MODULES][FRAME_WORDS];
@@ -362,10 +375,13 @@ module tb_evb_ring;
   task automatic align_word(input int m);
     logic [FRAME_WORDS*LINK_W-1:0] frame;
     bit good;
+    a_crc_err[m]   = 0;
+    a_lock_loss[m] = 0;
     if (realign[m]) begin
       a_locked[m] = 0;
-      a_index[m]  = 0;
+      a_index[m] = 0;
       a_streak[m] = 0;
+      a_lock_loss[m] = 1;
       return;
     end
     if (!mod_valid[m]) return;
@@ -381,10 +397,12 @@ module tb_evb_ring;
     if (a_locked[m]) begin
       if (good) a_streak[m] = 0;
       else begin
-        a_streak[m] = a_streak[m] < 15 ? a_streak[m] + 1 : 15;
+        a_crc_err[m] = 1;
+        a_streak[m]  = a_streak[m] < 15 ? a_streak[m] + 1 : 15;
         if (a_streak[m] >= limit(unlock_count)) begin
           a_locked[m] = 0;
           a_streak[m] = 0;
+          a_lock_loss[m] = 1;
         end
       end
     end else if (!good) begin
@@ -640,6 +658,61 @@ module tb_evb_ring;
     end
   endtask
 
+  // UPSETS
+  // Each bound hook is sorted by its instance name into the group whose SEU flag it must raise.
+  int hook_group[$];
+  int hook_hits[$];  // three bits a hook, one per copy
+  int upset_group;
+
+  function automatic bit starts_with(input string text, input string prefix);
+    return text.len() >= prefix.len() && text.substr(0, prefix.len() - 1) == prefix;
+  endfunction
+
+  task automatic sort_hooks();
+    if (vae_tb_pkg::upset_count == 0) fail("no upset hook is bound to a vae_tmr_reg");
+    for (int unsigned h = 0; h < vae_tb_pkg::upset_count; h++) begin
+      string name;
+      int group;
+      name  = vae_tb_pkg::upset_name[h];
+      group = -1;
+      for (int m = 0; m < N_MODULES; m++) begin
+        if (starts_with(name, $sformatf("tb_evb_ring.u_input.g_module[%0d].", m))) group = m;
+      end
+      if (starts_with(name, "tb_evb_ring.u_ring.")) group = RING_GROUP;
+      if (starts_with(name, "tb_evb_ring.u_timer.")) group = TIMER_GROUP;
+      if (group < 0) fail($sformatf("upset hook %s is outside the timer, input and ring", name));
+      hook_group.push_back(group);
+      hook_hits.push_back(0);
+    end
+    for (int g = 0; g < GROUPS; g++) begin
+      if (!(g inside {hook_group})) fail($sformatf("SEU group %0d has no triplicated register", g));
+    end
+  endtask
+
+  // The flip lands just after the edge, so the group flag must be high for the rest of this
+  // cycle. The register repairs the copy at the next edge.
+  task automatic upset();
+    int unsigned h;
+    h = $urandom_range(vae_tb_pkg::upset_count - 1);
+    vae_tb_pkg::upset_target = int'(h);
+    vae_tb_pkg::upset_copy = $urandom_range(2);
+    vae_tb_pkg::upset_bit = $urandom_range(vae_tb_pkg::upset_width[h] - 1);
+    vae_tb_pkg::upset_request++;
+    hook_hits[h] |= 1 << vae_tb_pkg::upset_copy;
+    upset_group = hook_group[h];
+    upsets++;
+  endtask
+
+  task automatic check_upsets();
+    if (int'(vae_tb_pkg::upset_done) != upsets)
+      fail($sformatf("hooks applied %0d of %0d upsets", vae_tb_pkg::upset_done, upsets));
+    foreach (hook_hits[h]) begin
+      if (hook_hits[h] != 7)
+        fail($sformatf(
+             "upset hook %s missed copies %b", vae_tb_pkg::upset_name[h], 3'(~hook_hits[h])));
+    end
+  endtask
+
   // MAIN LOOP
   task automatic reset_models();
     t_run = 0;
@@ -651,6 +724,8 @@ module tb_evb_ring;
     copies.delete();
     for (int m = 0; m < N_MODULES; m++) begin
       a_locked[m] = 0;
+      a_crc_err[m] = 0;
+      a_lock_loss[m] = 0;
       a_index[m] = 0;
       a_streak[m] = 0;
       capture_model[m].present = 0;
@@ -664,6 +739,7 @@ module tb_evb_ring;
     if ($value$plusargs("reset_at=%d", seed_cycles)) reset_at = seed_cycles;
     if ($value$plusargs("copy_percent=%d", seed_cycles)) copy_percent = seed_cycles;
     if ($value$plusargs("max_latency=%d", seed_cycles)) max_latency = seed_cycles;
+    if ($value$plusargs("upset_percent=%d", seed_cycles)) upset_percent = seed_cycles;
     for (int h = 0; h < HISTORY; h++) write_cycle[h] = -10;
     for (int m = 0; m < N_MODULES; m++) begin
       true_delay[m] = $urandom_range(DELAY_MAX);
@@ -689,6 +765,7 @@ module tb_evb_ring;
       @(posedge clk);
       #1;
       cycle++;
+      if (cycle == 1) sort_hooks();
 
       // RESET
       if (cycle == reset_at || cycle == reset_at + 1) begin
@@ -770,8 +847,16 @@ module tb_evb_ring;
       // ALIGNERS
       for (int m = 0; m < N_MODULES; m++) begin
         locked_before[m] = a_locked[m];
+        crc_err_before[m] = a_crc_err[m];
+        lock_loss_before[m] = a_lock_loss[m];
         if (rst_n) align_word(m);
+        crc_errors += a_crc_err[m];
+        lock_losses += a_lock_loss[m];
       end
+
+      // UPSETS
+      upset_group = -1;
+      if (rst_n && hook_group.size() != 0 && $urandom_range(99) < upset_percent) upset();
 
       #2;
 
@@ -799,12 +884,31 @@ module tb_evb_ring;
           end
         end
         check_outputs();
-        if (timer_seu || input_seu != '0 || ring_seu) fail("SEU flag without an upset");
       end
       if (rst_n) begin
+        logic [GROUPS-1:0] seu_expected;
+        seu_expected = '0;
+        if (upset_group >= 0) seu_expected[upset_group] = 1'b1;
+        if ({timer_seu, ring_seu, input_seu} != seu_expected)
+          fail($sformatf(
+               "SEU flags timer %0b ring %0b input %b, expected %b",
+               timer_seu,
+               ring_seu,
+               input_seu,
+               seu_expected
+               ));
         for (int m = 0; m < N_MODULES; m++) begin
           if (locked[m] != locked_before[m])
             fail($sformatf("module %0d locked %0b, model %0b", m, locked[m], locked_before[m]));
+          if (crc_err[m] != crc_err_before[m] || lock_loss[m] != lock_loss_before[m])
+            fail($sformatf(
+                 "module %0d CRC error %0b lock loss %0b, model %0b %0b",
+                 m,
+                 crc_err[m],
+                 lock_loss[m],
+                 crc_err_before[m],
+                 lock_loss_before[m]
+                 ));
         end
       end
     end
@@ -814,6 +918,9 @@ module tb_evb_ring;
     $display("stale %0d, tag %0d, dbe %0d, corrected %0d, bad BX %0d, mismatch %0d, data %0d",
              count_stale, count_tag, count_dbe, count_corr, count_bad_bx, count_mismatch,
              count_data);
+    check_upsets();
+    $display("%0d upsets over %0d hooks, %0d CRC errors, %0d lock losses", upsets,
+             hook_group.size(), crc_errors, lock_losses);
     $display("%0d relocks, %0d cut row writes, %0d errors", relocks, count_cut_writes, errors);
     if (errors != 0 || copies_checked == 0 || count_data == 0) $fatal(1, "FAIL");
     $display("PASS");
