@@ -73,6 +73,8 @@ test-unit:
 test-top:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/tb --jobs $(JOBS) --coverage \
 	  --plain '^fixed_latency_100k$$' --filter '^(?!sweep_)'
+	$(PYTHON) dv/run_tests.py --block evb --build $(BUILD)/tb_evb --jobs $(JOBS) --coverage \
+	  --plain '^long_100k$$'
 
 # PROOFS
 formal:

@@ -29,13 +29,48 @@ BUILD_VARIANTS = [
     ["+define+VAE_TB_NO_WEIGHT_FLIP", "+define+VAE_TB_NO_UPSET"],
 ]
 
+# Each block has its own generator, hand cases, testbench and second parameter. The event
+# buffer's results are named evb:NAME, so its case names may repeat the concentrator's.
+BLOCKS = {
+    "vae": {
+        "generator": GENERATOR,
+        "hand_cases": HAND_CASES,
+        "tb_files": TB_FILES,
+        "rtl_files": RTL_FILES,
+        "top": "vae_tb",
+        "parameter": "N_LANES",
+        "letter": "l",
+        "prefix": "top",
+        "variants": BUILD_VARIANTS,
+        "build": "tb",
+    },
+    "evb": {
+        "generator": ROOT / "dv" / "model" / "gen_evb_case.py",
+        "hand_cases": ROOT / "dv" / "tests" / "evb_cases",
+        "tb_files": ROOT / "dv" / "tb_evb" / "vae_evb_tb.f",
+        "rtl_files": ROOT / "rtl" / "evb.f",
+        "top": "vae_evb_tb",
+        "parameter": "EVENTS",
+        "letter": "e",
+        "prefix": "evb",
+        "variants": [
+            [],
+            ["+define+VAE_EVB_TB_NO_RAM_HOOKS"],
+            ["+define+VAE_EVB_TB_NO_RAM_HOOKS", "+define+VAE_TB_NO_UPSET"],
+        ],
+        "build": "tb_evb",
+    },
+}
+BLOCK = BLOCKS["vae"]
+
 
 def generated_names():
-    """Ask the reference model for its case names and their (N_MODULES, N_LANES) pairs."""
-    proc = subprocess.run([sys.executable, str(GENERATOR), "--list"], cwd=ROOT,
+    """Ask the reference model for its case names and their (N_MODULES, N_LANES or EVENTS) pairs."""
+    generator = BLOCK["generator"]
+    proc = subprocess.run([sys.executable, str(generator), "--list"], cwd=ROOT,
                           capture_output=True, text=True, check=False)
     if proc.returncode != 0:
-        raise RuntimeError(f"gen_case.py --list failed: {proc.stderr.strip()[-300:]}")
+        raise RuntimeError(f"{generator.name} --list failed: {proc.stderr.strip()[-300:]}")
     names = {}
     for line in proc.stdout.splitlines():
         fields = line.split()
@@ -45,12 +80,12 @@ def generated_names():
             except (IndexError, ValueError):
                 names[fields[0]] = None
     if not names:
-        raise RuntimeError("gen_case.py --list returned no cases")
+        raise RuntimeError(f"{generator.name} --list returned no cases")
     return names
 
 
 def case_parameters(stim):
-    """The (N_MODULES, N_LANES) pair from the P line of a stimulus file."""
+    """The (N_MODULES, N_LANES or EVENTS) pair from the P line of a stimulus file."""
     for line in stim.read_text().splitlines():
         fields = line.split()
         if not fields or fields[0].startswith("#"):
@@ -63,31 +98,34 @@ def case_parameters(stim):
 
 def generate(name, out):
     out.mkdir(parents=True, exist_ok=True)
-    proc = subprocess.run([sys.executable, str(GENERATOR), name, "--out", str(out)], cwd=ROOT,
+    generator = BLOCK["generator"]
+    proc = subprocess.run([sys.executable, str(generator), name, "--out", str(out)], cwd=ROOT,
                           capture_output=True, text=True, check=False)
     (out / "gen.log").write_text(proc.stdout + proc.stderr)
     if proc.returncode != 0:
-        raise RuntimeError(f"gen_case.py failed (log {out / 'gen.log'})")
+        raise RuntimeError(f"{generator.name} failed (log {out / 'gen.log'})")
     for needed in ("stim.txt", "expect.txt"):
         if not (out / needed).exists():
-            raise RuntimeError(f"gen_case.py wrote no {needed}")
+            raise RuntimeError(f"{generator.name} wrote no {needed}")
     return out
 
 
 def build(pair, build_root, coverage, suffix=""):
     """Verilate the testbench for one parameter pair; return (executable, note)."""
     modules, lanes = pair
-    out = build_root / f"m{modules}_l{lanes}{suffix}"
+    label = f"m{modules} {BLOCK['letter']}{lanes}"
+    out = build_root / f"m{modules}_{BLOCK['letter']}{lanes}{suffix}"
     out.mkdir(parents=True, exist_ok=True)
     log = out / "build.log"
     text = ""
-    for variant in BUILD_VARIANTS:
+    for variant in BLOCK["variants"]:
         command = ["verilator", "--binary", "--timing", "--assert", "--x-initial", "unique",
                    "--x-assign", "unique", "-Wno-fatal", "--timescale", "1ns/100ps",
-                   "--top-module", "vae_tb", f"-GN_MODULES={modules}", f"-GN_LANES={lanes}",
+                   "--top-module", BLOCK["top"], f"-GN_MODULES={modules}",
+                   f"-G{BLOCK['parameter']}={lanes}",
                    "--build-jobs", "2", "-MAKEFLAGS", COMPILE_FLAGS,
-                   "-Mdir", str(out / "obj"), "-o", "vae_tb",
-                   "-F", str(RTL_FILES), "-F", str(TB_FILES)] + variant
+                   "-Mdir", str(out / "obj"), "-o", BLOCK["top"],
+                   "-F", str(BLOCK["rtl_files"]), "-F", str(BLOCK["tb_files"])] + variant
         if coverage:
             command += ["--coverage-line", "--coverage-user"]
         proc = subprocess.run(command, cwd=out, capture_output=True, text=True, check=False)
@@ -97,8 +135,8 @@ def build(pair, build_root, coverage, suffix=""):
             note = ""
             if variant:
                 note = "built without " + ", ".join(v.split("+")[-1] for v in variant)
-            return out / "obj" / "vae_tb", note
-    raise RuntimeError(f"testbench does not build for m{modules} l{lanes} (log {log})")
+            return out / "obj" / BLOCK["top"], note
+    raise RuntimeError(f"testbench does not build for {label} (log {log})")
 
 
 def run_case(name, case_dir, executable, seed, timeout, coverage):
@@ -138,7 +176,10 @@ def run_case(name, case_dir, executable, seed, timeout, coverage):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--build", default=str(ROOT / "build" / "tb"), help="build folder, below build/ or outside the repository")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="vae",
+                        help="vae for the concentrator, evb for the event buffer")
+    parser.add_argument("--build", default=None, help="build folder, below build/ or outside the "
+                        "repository (default build/tb, or build/tb_evb for the event buffer)")
     parser.add_argument("--jobs", type=int, default=2, help="cases run in parallel")
     parser.add_argument("--filter", default="", help="regular expression on case names")
     parser.add_argument("--seed", type=int, default=1, help="testbench seed")
@@ -147,8 +188,13 @@ def main():
     parser.add_argument("--plain", default="", help="regular expression on case names that run "
                         "without coverage in their own build, started first")
     args = parser.parse_args()
+    global BLOCK
+    BLOCK = BLOCKS[args.block]
+    prefix = BLOCK["prefix"]
+    generator = BLOCK["generator"]
+    gen_id = f"{prefix}:{generator.stem}"
 
-    build_root = pathlib.Path(args.build).resolve()
+    build_root = pathlib.Path(args.build or ROOT / "build" / BLOCK["build"]).resolve()
     inside = ROOT in build_root.parents or build_root == ROOT
     if inside and (ROOT / "build") not in [build_root, *build_root.parents]:
         print(f"the build folder {build_root} must be below build/ or outside the repository")
@@ -159,19 +205,19 @@ def main():
     # CASE LIST
     cases = {}
     pairs = {}
-    if HAND_CASES.is_dir():
-        for stim in sorted(HAND_CASES.glob("*/stim.txt")):
+    if BLOCK["hand_cases"].is_dir():
+        for stim in sorted(BLOCK["hand_cases"].glob("*/stim.txt")):
             cases[stim.parent.name] = stim.parent
     try:
-        names = generated_names() if GENERATOR.exists() else None
+        names = generated_names() if generator.exists() else None
     except RuntimeError as error:
         names = None
-        results["top:gen_case"] = (False, str(error))
-    if names is None and "top:gen_case" not in results:
-        results["top:gen_case"] = (False, f"{GENERATOR.relative_to(ROOT)} not found")
+        results[gen_id] = (False, str(error))
+    if names is None and gen_id not in results:
+        results[gen_id] = (False, f"{generator.relative_to(ROOT)} not found")
     for name, pair in (names or {}).items():
         if name in cases:
-            results[f"top:{name}"] = (False, "name used by a hand-written case too")
+            results[f"{prefix}:{name}"] = (False, "name used by a hand-written case too")
         else:
             cases[name] = None
             if pair:
@@ -214,7 +260,7 @@ def main():
         waiting.discard(name)
         built = executables[build_key(name)]
         if isinstance(built, RuntimeError):
-            results[f"top:{name}"] = (False, str(built))
+            results[f"{prefix}:{name}"] = (False, str(built))
             return
         size = (prepared[name] / "stim.txt").stat().st_size
         ready.append(((3 if first(name) else 0, size), "run", name))
@@ -227,7 +273,7 @@ def main():
             try:
                 pairs[name] = case_parameters(path / "stim.txt")
             except (RuntimeError, ValueError) as error:
-                results[f"top:{name}"] = (False, str(error))
+                results[f"{prefix}:{name}"] = (False, str(error))
                 waiting.discard(name)
                 continue
         if name in pairs:
@@ -272,12 +318,12 @@ def main():
                         prepared[item] = future.result()
                         stim_pair = case_parameters(prepared[item] / "stim.txt")
                     except (RuntimeError, ValueError) as error:
-                        results[f"top:{item}"] = (False, str(error))
+                        results[f"{prefix}:{item}"] = (False, str(error))
                         waiting.discard(item)
                         continue
                     if pairs.setdefault(item, stim_pair) != stim_pair:
-                        results[f"top:{item}"] = (False, f"P line {stim_pair} differs from "
-                                                  f"gen_case.py --list {pairs[item]}")
+                        results[f"{prefix}:{item}"] = (False, f"P line {stim_pair} differs from "
+                                                  f"{generator.name} --list {pairs[item]}")
                         waiting.discard(item)
                         continue
                     add_build(build_key(item))
@@ -286,16 +332,17 @@ def main():
                     try:
                         executables[item] = future.result()
                         if executables[item][1]:
-                            print(f"note: m{item[0]} l{item[1]} {executables[item][1]}")
+                            print(f"note: m{item[0]} {BLOCK['letter']}{item[1]} "
+                                  f"{executables[item][1]}")
                     except RuntimeError as error:
                         executables[item] = error
                     for name in list(waiting):
                         if name in pairs and build_key(name) == item:
                             add_run(name)
                 else:
-                    results[f"top:{item}"] = future.result()
+                    results[f"{prefix}:{item}"] = future.result()
     for name in waiting:
-        results.setdefault(f"top:{name}", (False, "never ran"))
+        results.setdefault(f"{prefix}:{name}", (False, "never ran"))
 
     return summarize(results)
 

@@ -337,7 +337,7 @@ module vae_evb_top
   ) && $stable(
       o_ro_last
   ));
-  a_busy_reset :
-  assert property (@(posedge i_clk) !$past(i_rst_n) && !i_rst_n |-> !o_busy && !o_ro_valid);
+  a_reset_outputs :
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_busy && !o_ro_valid);
 
 endmodule
