@@ -103,6 +103,8 @@ mutants-equiv:
 coverage:
 	test -d $(BUILD)/tb || $(MAKE) test-top
 	$(PYTHON) dv/coverage_report.py --build $(BUILD)/tb
+	test -d $(BUILD)/tb_evb || $(MAKE) test-top
+	$(PYTHON) dv/coverage_report.py --block evb --build $(BUILD)/tb_evb
 
 # PARAMETER SWEEP
 sweep:

@@ -12,6 +12,14 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 TARGET = 90.0
 
+# Each block's test plan cover points sit in their own module, so the user page tells them apart.
+# Verilator names the page after the module with its parameter values appended (vae_evb_tb_cover__N1
+# for N_MODULES 1), so the event buffer's pattern takes those pages as well.
+COVER_PAGES = {
+    "vae": re.compile(r"v_user/vae_tb_cover"),
+    "evb": re.compile(r"v_user/vae_evb_tb_cover(__\w+)?"),
+}
+
 
 def exclusions():
     """Lines excluded from the figure: file:line and a reason on each line."""
@@ -26,8 +34,8 @@ def exclusions():
     return result
 
 
-def cover_points(data):
-    """Hits of the test plan cover points in dv/tb/vae_tb_cover.sv, summed over the cases."""
+def cover_points(data, page):
+    """Hits of the test plan cover points on one user page, summed over the cases."""
     hits = {}
     entry = re.compile(r"^C '(.*)' (\d+)$")
     for path in data:
@@ -36,7 +44,7 @@ def cover_points(data):
             if not match:
                 continue
             fields = dict(part.split("\x02", 1) for part in match.group(1).split("\x01") if "\x02" in part)
-            if fields.get("page") == "v_user/vae_tb_cover":
+            if page.fullmatch(fields.get("page", "")):
                 hits[fields["o"]] = hits.get(fields["o"], 0) + int(match.group(2))
     return hits
 
@@ -44,6 +52,8 @@ def cover_points(data):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
+    parser.add_argument("--block", choices=sorted(COVER_PAGES), default="vae",
+                        help="vae for the concentrator, evb for the event buffer")
     args = parser.parse_args()
     build = pathlib.Path(args.build)
     data = sorted(build.rglob("coverage.dat"))
@@ -96,7 +106,7 @@ def main():
     for file, (total, hit) in sorted(per_file.items()):
         print(f"  {file}: {100.0 * hit / total:.1f}% of {total} lines")
     known = known_failures()
-    points = cover_points(data)
+    points = cover_points(data, COVER_PAGES[args.block])
     if not points:
         print("coverage: no test plan cover points in the coverage data")
         return 1

@@ -116,20 +116,24 @@ module vae_evb_tb_cover
 
   // RECEIVER
   // Words are taken in reset cycles as well, and the first cycle with i_rst_n low then cuts
-  // the packet, as the testbench receiver does.
+  // the packet, as the testbench receiver does. The outputs hold random start values up to the
+  // second reset cycle, so nothing is taken before it.
   logic [31:0] words[$];
   packet_facts_t facts;
   logic reset_cut;
+  logic outputs_defined;
 
   initial begin
     facts = '0;
     reset_cut = 1'b0;
+    outputs_defined = 1'b0;
   end
 
   always @(posedge i_clk) begin
     facts <= '0;
     reset_cut <= 1'b0;
-    if (taken) begin
+    if (!i_rst_n) outputs_defined <= 1'b1;
+    if (taken && outputs_defined) begin
       words.push_back(o_ro_data);
       if (o_ro_last) begin
         facts <= decode(words);
