@@ -14,9 +14,9 @@ TARGET = 90.0
 
 # Each block's test plan cover points sit in their own module, so the user page tells them apart.
 # Verilator names the page after the module with its parameter values appended (vae_evb_tb_cover__N1
-# for N_MODULES 1), so the event buffer's pattern takes those pages as well.
+# for N_MODULES 1), so each pattern takes those pages as well.
 COVER_PAGES = {
-    "vae": re.compile(r"v_user/vae_tb_cover"),
+    "vae": re.compile(r"v_user/vae_tb_cover(__\w+)?"),
     "evb": re.compile(r"v_user/vae_evb_tb_cover(__\w+)?"),
 }
 
