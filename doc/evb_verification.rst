@@ -77,6 +77,12 @@ A relock that cuts a ring write is placed after the first 512 crossings, so the 
 
 The generator leaves out the frames whose crossing is ended by a relock boundary, because the specification does not say whether the flush discards that crossing's captured frame.
 
+The model takes every ``T`` line of one cycle as one pulse on the pin, as the testbench does, and the generator writes at most one ``T`` line per cycle.
+
+The cases write their frame streams past both ends of the case.
+The generator then leaves out every frame that starts before the first cycle with ``i_rst_n`` high or ends after the ``Q`` crossing, because the testbench rejects such lines.
+Any other command outside the case stops the generator with an error.
+
 A packet still on the stream at the end of a case is an error in the case, and the generator stops.
 
 Cases

@@ -600,7 +600,6 @@ class Model:
                 self.bx_read(action[1])
             elif kind == "write":
                 self.store_write(action[1], action[2])
-        self.store_writes.pop(t, None)
 
     # READOUT
     def readout(self, t, ready):
@@ -612,7 +611,8 @@ class Model:
 
         # READ ISSUE
         read = []
-        if self.copies and t not in self.store_writes:
+        writing = self.store_writes.pop(t, 0)
+        if self.copies and not writing:
             copy = self.copies[0]
             if copy.stored is not None and t >= copy.stored:
                 first = STORE_MACROS * copy.next_row
@@ -873,7 +873,7 @@ class Model:
         self.busy_checks = {}
         self.sums = []
         strobe_off, strobe_extra, reset_cycles = set(), set(), set()
-        l1a_pins, bcr_pins, ready_changes = [], [], []
+        l1a_pins, bcr_pins, ready_changes = set(), set(), []
         last = 0
         link_busy = {}
         for command in commands:
@@ -906,9 +906,9 @@ class Model:
                                      "mask": 0 if write else (command[4] if len(command) > 4 else FULL),
                                      "index": len(self.apb_ops), "stalled": False})
             elif kind == "B":
-                bcr_pins.append(CYCLES * command[1] + command[2])
+                bcr_pins.add(CYCLES * command[1] + command[2])
             elif kind == "T":
-                l1a_pins.append(CYCLES * command[1] + command[2])
+                l1a_pins.add(CYCLES * command[1] + command[2])
             elif kind == "Y":
                 ready_changes.append((CYCLES * command[1] + command[2], command[3], command[4]))
             elif kind in ("U", "V"):
@@ -919,10 +919,12 @@ class Model:
                 self.busy_checks[command[1]] = None
             elif kind == "C":
                 self.sums.append([command[1], None])
-        for t in bcr_pins:
+        for t in sorted(bcr_pins):
             if t not in reset_cycles:
                 events.setdefault(t + 1, []).append(("B",))
-        for t in l1a_pins:
+
+        # Two T lines of one cycle are one pulse on the pin
+        for t in sorted(l1a_pins):
             if t not in reset_cycles:
                 events.setdefault(t + 1, []).append(("L1A",))
         ready_changes.sort(key=lambda change: change[0])

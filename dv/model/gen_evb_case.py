@@ -768,6 +768,39 @@ def windows(model, minimum=60):
     return found, words, cycles
 
 
+# CASE LIMITS
+def frame_cycles(command):
+    """First and last cycle of the words of an F or J line."""
+    start = CYCLES * command[1] + command[2]
+    if command[0] == "J":
+        return start, start
+    return start, start + 5 + bin(command[4] & 0x3F).count("1")
+
+
+def fit_case(commands, last):
+    """Drop the frames outside the case and repeated T lines; any other command outside is an error."""
+    first, stop = -em.RESET_LEAD, CYCLES * (last + 1)
+    fitted = []
+    pulses = set()
+    for command in commands:
+        kind = command[0]
+        if kind in ("F", "J"):
+            start, end = frame_cycles(command)
+            if start >= first and end < stop:
+                fitted.append(command)
+            continue
+        if kind == "T":
+            if command[1:3] in pulses:
+                continue
+            pulses.add(command[1:3])
+        if kind in ("W", "R", "B", "S", "U", "T", "X", "Y", "V", "N"):
+            cycle = CYCLES * command[1] + (command[2] if kind != "N" else 0)
+            if cycle < first or command[1] > last:
+                raise ValueError("%s line at crossing %d is outside the case" % (kind, command[1]))
+        fitted.append(command)
+    return fitted
+
+
 # OUTPUT
 def build(name, seed=None):
     n_modules, events, default_seed, function = CASES[name]
@@ -775,7 +808,7 @@ def build(name, seed=None):
     function(scenario)
     last = max([c[1] for c in scenario.commands if c[0] == "Q"] + [scenario.cursor // CYCLES + 3])
     scenario.commands = [c for c in scenario.commands if c[0] != "Q"] + [("Q", last)]
-    scenario.commands = resolve_frames(scenario, CYCLES * (last + 1)) + scenario.commands
+    scenario.commands = fit_case(resolve_frames(scenario, CYCLES * (last + 1)) + scenario.commands, last)
     model = em.Model(n_modules, events)
     expect = model.run(scenario.commands)
     scenario.results = [check(model, expect) for check in scenario.checks]
@@ -790,15 +823,6 @@ def build(name, seed=None):
         if share < UTILIZATION_TARGET:
             raise ValueError("%s: the model expects utilization %.4f, below the target" % (name, share))
     return scenario, model, expect
-
-
-def order_key(command):
-    kind = command[0]
-    if kind in ("M", "Q"):
-        return (0 if kind == "M" else 1 << 40, 0)
-    if kind == "N":
-        return (CYCLES * command[1] - 1, 0)
-    return (CYCLES * command[1] + (command[2] if len(command) > 2 else 0), 1)
 
 
 def stimulus_lines(scenario):

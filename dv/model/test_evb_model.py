@@ -144,3 +144,68 @@ def test_xorshift_ready_generator():
         x ^= x >> 17
         x ^= (x << 5) & 0xFFFFFFFF
         assert model.ready_pin(t) == (x % 100 >= 50)
+
+
+def store_traffic(commands, events=32):
+    """Run a case and return the cycles of store row reads and of store row writes."""
+    model = em.Model(3, events)
+    reads, writes = [], []
+    read_word, write_row = model.store_word, model.store_write
+
+    def logged_read(t, copy, i):
+        if i % em.STORE_MACROS == 0:
+            reads.append(t)
+        return read_word(t, copy, i)
+
+    def logged_write(copy, r):
+        writes.append(model.now)
+        write_row(copy, r)
+
+    model.store_word, model.store_write = logged_read, logged_write
+    model.run(commands)
+    return reads, writes
+
+
+def test_store_write_holds_off_the_read():
+    # Ready low fills the buffer, and the drain from crossing 8 makes a row read due in cycle 81,
+    # where the copy of the L1A of crossing 6 writes its row, so the read moves to cycle 82.
+    commands = [("Y", 0, 0, 100, 1)] + [("T", k, 3) for k in range(1, 30)] + [("Y", 8, 0, 0, 1), ("Q", 80)]
+    reads, writes = store_traffic(commands)
+    assert not set(reads) & set(writes)
+    assert 81 in writes and 82 in reads
+
+
+def test_repeated_l1a_line_is_one_pulse():
+    model, expect = run([("T", 3, 1), ("T", 3, 1), ("R", 5, 0, gen.COUNTER["L1A_ERR"]),
+                         ("R", 5, 2, gen.COUNTER["L1A"]), ("Q", 12)])
+    assert "A 0 00000000 ffffffff 0" in expect
+    assert "A 1 00000001 ffffffff 0" in expect
+
+
+# CASE LIMITS
+def test_case_keeps_to_its_crossings():
+    frame = [0] * 6
+    commands = [("F", -2, 6, 0, 0, frame), ("F", -1, 0, 0, 0, frame), ("F", 9, 4, 0, 0, frame),
+                ("F", 9, 3, 0, 0, frame), ("F", 10, 0, 0, 0, frame), ("T", 4, 2), ("T", 4, 2), ("T", 4, 3),
+                ("Q", 9)]
+    fitted = gen.fit_case(commands, 9)
+    assert [c[1:3] for c in fitted if c[0] == "F"] == [(-1, 0), (9, 3)]
+    assert [c[1:3] for c in fitted if c[0] == "T"] == [(4, 2), (4, 3)]
+    with pytest.raises(ValueError):
+        gen.fit_case([("R", 10, 0, 0), ("Q", 9)], 9)
+    with pytest.raises(ValueError):
+        gen.fit_case([("T", -2, 8), ("Q", 9)], 9)
+
+
+def test_generated_cases_keep_to_their_crossings():
+    for name in ("ram_errors", "reset_mid_packet", "frame_phases", "start_l8"):
+        scenario, _, _ = gen.build(name)
+        last = max(c[1] for c in scenario.commands if c[0] == "Q")
+        pulses = [c[1:3] for c in scenario.commands if c[0] == "T"]
+        assert len(pulses) == len(set(pulses))
+        for command in scenario.commands:
+            if command[0] in ("F", "J"):
+                start, end = gen.frame_cycles(command)
+                assert start >= -em.RESET_LEAD and end < em.CYCLES * (last + 1)
+            elif command[0] not in ("M", "Q", "I", "H", "C"):
+                assert -em.RESET_LEAD <= em.CYCLES * command[1] + command[2] and command[1] <= last
