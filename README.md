@@ -72,7 +72,7 @@ The release passed:
 The release did not pass:
 
 - `make pnr` for the sched_alloc slice, whose two runs failed on the hold buffering of its wrapper's input registers, in global routing and in clock-tree synthesis. The wrapper has been changed since and not laid out (`target:pnr-sched-alloc`).
-- `make pnr` for the cfg_wbank_group slice, which has no result because its run had not finished detailed routing at the end of the session (`target:pnr-cfg-wbank-group`).
+- `make pnr` for the cfg_wbank_group slice, which had no result because its run had not finished detailed routing at the end of that session. Its third start has passed since, on the release RTL of that slice (table under Layout).
 - The units dense, sched and cfg were not laid out whole, because each is past what this machine can route even at its smallest size. They are laid out as slices, and some of their logic is in no slice (`weakness:pnr-slices`).
 - The `topn` case on the synthesized netlist fails with every flop started at X, because a three-valued simulation cannot resolve one BX bit that resets for either value of its voted copy (`gate:case_topn_x`). No routed netlist has been simulated.
 - Two scheduler proofs, sched_region and sched_words, are complete with four descriptor slots but bounded at 27 and 36 cycles with sixteen, the size of the design (`weakness:bounded-proofs`).
@@ -161,9 +161,9 @@ Each figure was measured by the make target in its row on the default build (N_M
 | triplicated registers that keep their three copies | all | 281 of 281 (11,740 flops per copy) | `make synth` |
 | synthesized netlist against the model in one top-level case, in Icarus with the ASAP7 cell models | pass | gate:case_topn passes with the flops started at 0 or 1; with the flops at X it fails (`gate:case_topn_x`) | `make pnr UNIT=gate` |
 | synthesized netlist started from X leaves reset with every control output known and the lanes at zero | pass | gate:reset_held and gate:reset_random pass | `make pnr UNIT=gate` |
-| worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 13 runs that passed (table under Layout); sched_alloc missed it in two runs (`target:pnr-sched-alloc`), and cfg_wbank_group has no result (`target:pnr-cfg-wbank-group`) | `make pnr UNIT=name` |
-| unrouted nets and router DRC violations, each unit or slice laid out | 0 | 0 unrouted and 0 DRC in all 13 | `make pnr UNIT=name` |
-| units laid out and passing | all seven | timer with health, input, conv and select whole, dense by its latent-column slice, sched by three of its four slices (sched_ring, sched_tbuf, sched_format) and not by sched_alloc (`target:pnr-sched-alloc`), cfg by cfg_apb, cfg_settings, cfg_swap, cfg_wbank_set and cfg_wbank_dense, with no result yet for cfg_wbank_group (`target:pnr-cfg-wbank-group`); some logic of dense, sched and cfg is in no slice (`weakness:pnr-slices`) | `make pnr` |
+| worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 14 runs that passed (table under Layout); sched_alloc missed it in two runs (`target:pnr-sched-alloc`) | `make pnr UNIT=name` |
+| unrouted nets and router DRC violations, each unit or slice laid out | 0 | 0 unrouted and 0 DRC in all 14 | `make pnr UNIT=name` |
+| units laid out and passing | all seven | timer with health, input, conv and select whole, dense by its latent-column slice, sched by three of its four slices (sched_ring, sched_tbuf, sched_format) and not by sched_alloc (`target:pnr-sched-alloc`), cfg by cfg_apb, cfg_settings, cfg_swap, cfg_wbank_group, cfg_wbank_set and cfg_wbank_dense; some logic of dense, sched and cfg is in no slice (`weakness:pnr-slices`) | `make pnr` |
 | proofs | all pass, depth stated | 7 pass: tmr_voter, bank_swap, sched_slots, sched_guarantee and sched_scan complete by k-induction; sched_region and sched_words complete with four descriptor slots and bounded at 27 and 36 cycles with sixteen (see [Proofs](doc/formal.rst) and `weakness:bounded-proofs`); `make formal-deep` to 90 cycles did not finish | `make formal` |
 
 The `make synth` rows come from a run with the eight units kept as hierarchy on commit 7cc1ffd, whose RTL and syn/ files are those of this release (716,814 cells, 94,072 flops, 96,664 um2, 1 h 40 min for the whole target on 2026-12-21 beside three layouts and the sweep, 3.2 GB peak).
@@ -224,6 +224,7 @@ A unit laid out alone sees its inputs launched from an ideal clock edge while it
 | sched_tbuf | vae_tbuf, N_MODULES 1 | 7cc1ffd | 30,586 / 34,943 | 5,228.4 | 44.4% | +76.9 / +608.0 | +83.9 / +31.4 | 0 | 0 | 3,992 | 2 h 08 min with four threads beside a layout, a synthesis and the sweep, 11.9 GB peak in detailed routing | pass |
 | cfg_wbank_set | vae_wbank_set, the conv, bias and shift words of one bank | 7cc1ffd | 10,934 / 10,552 | 1,541.9 | 40.5% | +233.4 / +673.5 | +56.2 / +21.5 | 0 | 0 | 215 | 1 h 58 min with two threads beside two layouts, a synthesis and the sweep, 4.5 GB peak | pass |
 | cfg_wbank_dense | vae_wbank_dense_slice (syn/vae_wbank_dense_slice.sv), utilization 30% | b2b91ab | 22,843 / 24,905 | 4,209.5 | 32.4% | +1,182.4 / +1,534.3 | +38.8 / +6.9 | 0 | 0 | 655 | 1 h 44 min of flow steps over two starts, the second from global routing with three threads, 10.5 GB peak in detailed routing | pass |
+| cfg_wbank_group | vae_wbank_words, BASE 0, WORDS 48 | 5e6b6db | 17,233 / 16,565 | 2,150.7 | 40.4% | +103.0 / +536.9 | +64.0 / +25.9 | 0 | 0 | 558 | 1 h 26 min for the third start, from global routing with four threads, 7.1 GB peak | pass |
 
 The first cfg_apb run stopped in I/O placement because its 1,410 ports outnumbered the pin sites of a die at 40% utilization, so cfg_apb is laid out at 30%.
 The first dense_column run stopped in clock-tree synthesis, where the hold repair reached the default buffer limit with 1,025 endpoints still failing, and that led to syn/pnr_hold.tcl.
@@ -234,7 +235,7 @@ cfg_wbank_set was started twice before and stopped by hand in detailed routing e
 sched_tbuf passed in its first start.
 sched_alloc did not pass in its two runs, on commits 7cc1ffd and b054711 with the former wrapper (`target:pnr-sched-alloc`). The first, at 40% utilization and density 0.55 and resumed after a stop by hand in global routing, passed clock-tree synthesis with setup met by +147.2 ps and 15,518 hold buffers (31.4% new), nearly all on the paths from input ports into the wrapper's queue registers. Global routing then stopped with overflow on every layer after 30 iterations (7,334 in all, at most 30 horizontal and 28 vertical). The second, at 30% and density 0.40, stopped in clock-tree synthesis when the hold repair reached its buffer limit with 17,904 buffers and -47.5 ps left on the same paths. The wrapper now loads those registers through a narrow port, and it has not been laid out.
 cfg_wbank_dense passed in its fifth start with its present wrapper, which went on from the global routing of the fourth. Its design files are unchanged since commit b2b91ab.
-cfg_wbank_group has no layout result. Its first start was stopped by hand in detailed routing to free memory for another layout and the synthesis. Its second start went on from global routing with two threads and was still in detailed routing at the end of the session on 2026-12-21, with 629 violations at 80% of its fourth detailed-routing iteration, falling from 6,125 after the first (`target:pnr-cfg-wbank-group`).
+cfg_wbank_group passed in its third start on 2026-12-21, which went on from the global routing of the second with four threads. Its first start was stopped by hand in detailed routing to free memory, and its second was still in detailed routing at the end of the session before, with 629 violations at 80% of its fourth detailed-routing iteration. The third went from 6,125 violations after the first iteration to none after the seventh. Its RTL file, rtl/cfg/vae_wbank_words.sv, is unchanged since commit 5e6b6db.
 
 cfg_wbank_dense stopped in clock-tree synthesis in its first two runs (commits eda8386 and 542ebc9), because its 1,872 codeword bits ran from ports straight into flops, while the SDC launches every input from the ideal clock edge and the flops sit about 300 ps down the clock tree. The hold repair reached its limit of 60% new buffers with 11,384 buffers and -119.7 ps left in the first run, and with 12,966 buffers and -121.8 ps in the second, where the wrapper registered the codewords in front. The wrapper syn/vae_wbank_dense_slice.sv now holds one group of 48 bank words (vae_wbank_words), written through one codeword port, in front of the slice read, as the banks do in the design, so only 48 bits of the write port reach flops from inputs (22,843 cells). Four starts with this wrapper were stopped by hand to free memory, the fourth after clock-tree synthesis with 655 hold buffers and global routing.
 
