@@ -157,6 +157,7 @@ The L1A is accepted when the store occupancy in cycle s is below ``EVENTS``, and
 - An accepted event takes the next store slot. The k-th accepted event since reset (k from 0) uses slot k mod ``EVENTS``. The occupancy includes it from cycle s + 1.
 - A missed event counts on ``MISS`` and sets ``IRQ_STATUS.MISS``, and it increments the miss field (8 bits, saturating at 255). The miss field goes into the header of the next accepted event and is then cleared.
 
+``L1A`` counts every valid L1A, accepted or missed, and not the L1A errors.
 ``L1A``, ``MISS`` and ``L1A_ERR`` count in cycle s, so a read whose setup phase is in cycle s + 1 or later sees them.
 The occupancy is the number of accepted events whose packet has not yet been read completely from the store (see Readout).
 ``o_busy`` is high in cycle t + 1 when the occupancy in cycle t is at or above the ``BUSY_LEVEL`` active in cycle t.
@@ -187,7 +188,7 @@ The event BX is bad when word 11 of module 0 in row X has a double-bit error or 
 The event BX is then 0 and the event header's BX-bad flag is set.
 Otherwise the event BX is bits 11:0 of that word.
 A double-bit error there counts one on ``RING_UNCORR``, and a single-bit error one on ``RING_CORR``.
-A tag mismatch counts nothing.
+When the tag mismatches, the word counts nothing, whatever its errors.
 
 Module checks
 ~~~~~~~~~~~~~
@@ -224,7 +225,7 @@ Zero suppression
      - header word, a 48-bit bitmap in two words, and the codes of the kept cells packed
 
 In zero-suppressed mode cell i is kept when its code is above ``THRESHOLD[i]``, both taken as unsigned 7-bit numbers.
-A subpacket without cell data is its header word alone, in either mode.
+A subpacket without cell data is its header word alone, in either mode, with kept count 0 and the module's mode in its mode field.
 Kept codes are packed as 7-bit fields in cell order, the first in bits 31:25 of the first code word, continuous across words, and the last word is padded with zeros.
 The bitmap has bit 31 - i of its first word for cell i (i < 32) and bit 31 - (i - 32) of its second word for cell i >= 32, and bits 15:0 of the second word are zero.
 A raw subpacket has kept count 48 and 11 code words.
@@ -254,7 +255,8 @@ Words of one packet, in order:
 - The packet length counts every word, headers and trailer included, from 3 to 45.
 - The CRC-32 is the one of IEEE 802.3 (reflected polynomial ``0xEDB88320``, initial value and final XOR ``0xFFFFFFFF``), taken over the bytes of the earlier words, each word most significant byte first. For any byte string it equals ``zlib.crc32``.
 - An event before the start has event BX 0, the before-start flag, and a header-only subpacket with the no-frame flag for every module whose mode is not off.
-- A cut copy gives a three-word packet: both event header words with event BX 0, module mask 0 and the relock flag, and the trailer.
+- A cut copy gives a three-word packet: both event header words with event BX 0, module mask 0, the relock flag as the only flag and the miss field of the event, and the trailer.
+- An event before the start never has the BX-bad flag.
 
 Event store
 -----------
@@ -291,6 +293,7 @@ Settings and apply
 Software writes the shadow settings and then ``APPLY``.
 The apply is pending from the access cycle a of the ``APPLY`` write until the first boundary X at least 3 cycles later, with the rules of the Veronica-AE interface specification, section Configuration and swaps, for a stopped timer and a relock boundary.
 At X every shadow setting becomes active together, so crossing X and later crossings use the new values.
+``APPLY_STATUS`` reads the apply as no longer pending in cycle X, and an ``APPLY`` write whose access cycle is X starts the next apply.
 There are no checks at X, because every field is checked at its write.
 While the apply is pending, and in cycle X itself, writes to shadow settings stall, so a stalled write completes in cycle X + 1 at the earliest.
 An ``APPLY`` write while an apply is pending returns PSLVERR and is ignored, and an ``APPLY`` write of 0 does nothing.
@@ -300,7 +303,9 @@ Registers
 
 All registers are 32 bits and reads of unused bits return 0.
 PSLVERR is returned for an unmapped address, a write to a read-only register, a module page m >= ``N_MODULES``, an ``APPLY`` write while an apply is pending, and a write with a field out of its range (mode 3, delay 7, ``L1_LATENCY`` outside 8 to 500, ``BUSY_LEVEL`` above ``EVENTS``).
-An access with PSLVERR changes nothing and completes in its first access cycle.
+An access with PSLVERR changes nothing, completes in its first access cycle and reads zero.
+The range check looks at the bits of the field alone.
+Reads of the write-only registers ``CTRL`` and ``APPLY`` return zero without PSLVERR.
 A read returns the value its register holds in the cycle of the setup phase.
 Reads and writes that do not stall complete in their first access cycle, except an access phase in the first cycle with ``i_rst_n`` high, which completes in the second.
 Counters are 16 bits, saturate at ``0xFFFF`` and are cleared by ``CTRL.CLEAR``, and a counter event in the same cycle as the clear is lost.
@@ -418,7 +423,7 @@ Radiation tolerance
 -------------------
 
 Every FSM, counter, pointer, descriptor, setting and the event counter is held in three copies that are voted and refreshed every cycle.
-A cycle with a copy mismatch in any register of a group counts one SEU on that group's counter.
+A cycle with a copy mismatch in any register of a group counts one SEU on that group's counter in that cycle, so a read whose setup phase is in the next cycle or later sees it.
 The groups are the modules (their aligner and settings) and the global group (everything else).
 RAM words carry SECDED, and data registers (capture and write registers, the copy's data path and the read-ahead buffer) have one copy.
 
