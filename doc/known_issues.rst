@@ -25,3 +25,12 @@ Weaknesses
 - ``weakness:watchdog-top-level``: no top-level case makes the latency watchdog count, because no stimulus that the specification allows gives a late or missing fixed record or an overdue threshold word. Every top-level case that reads ``WATCHDOG`` expects 0 from the model and gets it. The formatter's reports are checked in unit:sched, which leaves out encoder beats so that fixed records go missing, and their counting and interrupt bit in unit:health.
 - ``weakness:sweep-not-in-ci``: the parameter sweep (lint, elab and one top-level case for each N_MODULES 1 to 3 and N_LANES 4 to 8) takes longer than the CI time aim, so it runs under ``make sweep`` and not in ``make ci``.
 - ``weakness:ci-two-cores``: the stages of ``make ci`` took about 100 CPU minutes in all, measured with ``JOBS=3`` on a busy 8-core machine (top-level cases 28, unit scripts 13, proofs 4 at the depths of that time, lint and elab 1, and about 52 for the mutants, which is estimated from the unit scripts that each mutant runs again). The proofs now take about 20 CPU minutes (sched_guarantee 8, sched_words 6, sched_region 4 and sched_scan 1 in a ``make formal`` run with ``JOBS=2``). A CI machine with two cores therefore needs about an hour and misses the half-hour aim. On eight cores the longest chain is the generation, build and run of ``top:fixed_latency_100k`` (about 8 minutes), followed by the mutants. The last run on eight cores, with ``JOBS=6`` beside two layouts, took 43.5 minutes, so the aim was missed there too.
+
+Event buffer
+------------
+
+- ``target:evb-synth-hold``: ``make synth BLOCK=evb`` misses hold at BC before clock-tree synthesis by 20.9 ps on 320 endpoints, which are the 32 data pins of each of the ten store macros. Each pin is driven straight from a flop of the copy's store port, and the macro asks for 50 ps of hold on every input pin, more than a flop's clock-to-output at BC with no wire. No setup path fails (+649.6 ps at WC). We have not changed the RTL for it, because any logic added only to delay these pins would be removed by synthesis or would be a delay cell written by hand. The layout's hold repair buffers such paths, as it did in every concentrator layout, but no layout of the event buffer has been run.
+- ``target:evb-layout``: the event buffer has not been laid out. Its requirement figure is 360 MHz at WC and BC with a layout of the whole block with its macros, and that layout, its gate-level checks and its release follow in a later step.
+- ``weakness:evb-unit-models``: the unit testbenches of the event buffer (ring with input and timer, trigger, copy, store with readout, registers) each check their unit against a model written by the author of that unit's RTL, so they are not independent of its reading of the specification. The copy's model is a separate Python packer, and it agrees with the top-level reference model on every packet of a one-off comparison (not in the suite). The top-level reference model and testbench were written from the specification and the ports only, and every top-level case passes against them.
+- ``weakness:evb-gate``: no netlist of the event buffer has been simulated. The PDK's Verilog view of fakeram7_2048x39 writes the OR of the new word and the old one, so a gate-level simulation would need the project's own model of the macro (vae_ram_1rw without ``VAE_ASAP7_MACROS``) in place of that view.
+
