@@ -139,6 +139,21 @@ Cases
    * - ``registers``, ``registers_m2_e8``
      - 3/32, 2/8
      - reset values, PSLVERR for every class, field ranges and unused bits, APPLY rules, counters, ``CTRL.CLEAR``, realign and write-1-to-clear
+   * - ``link_modules``
+     - 3/32
+     - CRC errors and a lock loss on modules 0 and 2, each followed by ``STATUS``, ``IRQ_STATUS``, the module's ``CRC_ERR`` and ``LOCK_LOSS`` and a write-1-to-clear
+   * - ``link_counts``
+     - 3/32
+     - ``LOCK_COUNT`` and ``UNLOCK_COUNT`` 0 (one bad frame loses lock and one good frame locks again), then 15 and 15 with runs of 14 and 15 bad frames, 15 good frames after a lock loss and after a realign, and ``STATUS`` inside the runs
+   * - ``miss_saturated``
+     - 3/32
+     - ready low for 332 crossings with an L1A in every crossing, so more than 255 events in a row are missed and the first accepted event after the release has a miss field of 255, with ``MISS`` read during the stall
+   * - ``bx_wrap``
+     - 3/32
+     - 3,704 crossings without a BCR and few L1As, most of them with X next to the wrap of the BX from 3563 to 0, delays 0, 3 and 6, and module 1 swapping the frame BX of the crossings on both sides of the wrap
+   * - ``register_edges_m1``, ``register_edges_m2``
+     - 1/32, 2/32
+     - reads and writes of the pages of missing modules up to 0xF00, of every unmapped word of the existing pages and of the global space, addresses with bits 1:0 set, error writes that complete at once while an apply is pending, and every register read back afterwards
    * - ``long_100k``
      - 3/32
      - 100,000 crossings with L1As at 1 in 40 on average and bursts past the store depth, random backpressure with long stalls, a BCR, a link loss, a realign, a relock and an ``L1_LATENCY`` change, with ``G`` windows; about a minute to generate

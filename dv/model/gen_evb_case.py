@@ -717,6 +717,205 @@ def case_long(s):
     s.command("Q", length + 40)
 
 
+def case_link_modules(s):
+    quick_setup(s, modes={m: mode_word(2) for m in range(3)})
+    source = shower_source(s)
+
+    # One and two bad frames give CRC errors, three in a row a lock loss
+    bad = {0: {60, 100, 101, 102}, 2: {75, 76, 130, 131, 132}}
+    for k in range(-1, 200):
+        for m in range(s.n_modules):
+            flip = 0x3C if k in bad.get(m, ()) else 0
+            s.frame(k, 1, m, source(k, m), crc_flip=flip)
+    for k in range(22, 190, 4):
+        s.l1a(k, 6)
+    s.at(3, 0)
+    s.write(IRQ_ENABLE, FULL)
+    for k in (50, 64, 80, 104, 136, 160):
+        s.irq(k)
+        s.at(k, 2)
+        s.read(STATUS)
+        s.read(IRQ_STATUS)
+        for m in range(s.n_modules):
+            s.read(page(m, MODULE_COUNTER["CRC_ERR"]))
+            s.read(page(m, MODULE_COUNTER["LOCK_LOSS"]))
+        s.write(IRQ_STATUS, FULL)
+        s.read(IRQ_STATUS)
+    s.at(190, 0)
+    s.counters()
+    s.command("Q", 200)
+
+
+def case_miss_saturated(s):
+    quick_setup(s, busy=s.events, modes={0: mode_word(1), 1: mode_word(0), 2: mode_word(2)})
+    stall, release = 25, 25 + s.events + 300
+    s.stream(-1, release + 120, range(s.n_modules), shower_source(s))
+
+    # An L1A in every crossing through the stall and past the release
+    s.ready(stall, 0, 100)
+    for k in range(stall, release + 30):
+        s.l1a(k, 4)
+    s.ready(release, 5, 0)
+    for k in range(stall, release + 40, 20):
+        s.busy(k)
+    s.at(5, 0)
+    s.write(IRQ_ENABLE, em.IRQ_MISS)
+    s.irq(20)
+    s.irq(release)
+    for k in (stall + 100, release - 10):
+        s.at(k, 0)
+        s.read(COUNTER["MISS"])
+        s.read(STATUS)
+        s.read(EVENT_COUNT)
+
+    def check(model, expect):
+        saturated = [x for x in model.seen if (x.words[1] >> 12) & 0xFF == em.MISS_LIMIT]
+        if len(saturated) != 1:
+            raise ValueError("expected one packet with a saturated miss field, found %d" % len(saturated))
+        return "miss field 255 in the packet of event %d" % (saturated[0].words[0] & em.EVENT_MASK)
+    s.require(check)
+    s.at(release + 110, 0)
+    s.counters()
+    s.command("Q", release + 120)
+
+
+def case_bx_wrap(s):
+    latency = 40
+    quick_setup(s, latency=latency, modes={0: mode_word(1), 1: mode_word(2, 3), 2: mode_word(2, 6)},
+                thresholds=standard_thresholds(s))
+    wrap = vm.BX_MAX + 1
+    length = wrap + 140
+    source = shower_source(s)
+
+    # Module 1 (delay 3) swaps the frame BX of the last crossing before the wrap and the first after it
+    swapped = {wrap - 5: 0, wrap - 4: vm.BX_MAX}
+    for k in range(-1, length):
+        for m in range(s.n_modules):
+            bx = swapped.get(k) if m == 1 else None
+            s.frame(k, 1, m, source(k, m), delay=[0, 3, 6][m], bx=bx)
+
+    # Few L1As, most with X close to the wrap
+    for k in (60, 700, 1500, 2300, 3100):
+        s.l1a(k, 5)
+    for x in range(wrap - 12, wrap + 10):
+        s.l1a(x + latency, 1 + x % 7)
+    s.at(length - 15, 0)
+    s.counters()
+    s.command("Q", length)
+
+
+def case_link_counts(s):
+    modes = {0: mode_word(2), 1: mode_word(1), 2: mode_word(2, 1)}
+
+    # LOCK_COUNT 0 and UNLOCK_COUNT 0 act as 1
+    s.settings(1, 0, latency=20, link=0x00, modes=modes)
+    bad = {0: {40, 50, 51}, 2: {45}}
+
+    # LOCK_COUNT 15 and UNLOCK_COUNT 15 from crossing 70, long runs on module 1 and a run of exactly 15 on module 2
+    bad[1] = set(range(80, 94)) | set(range(95, 109)) | set(range(115, 135))
+    bad[2] |= set(range(170, 185))
+    last = 230
+    source = shower_source(s)
+    for k in range(-1, last):
+        for m in range(s.n_modules):
+            flip = 0xA5 if k in bad.get(m, ()) else 0
+            s.frame(k, 1, m, source(k, m), delay=1 if m == 2 else 0, crc_flip=flip)
+
+    for k in range(22, last - 30, 4):
+        s.l1a(k, 7)
+
+    # STATUS in the runs, the counters now and then, and a realign that needs 15 good frames to lock again
+    reads = [40, 41, 45, 46, 50, 51, 52, 93, 108, 110, 128, 130, 140, 148, 149, 155, 164, 165, 180, 184, 185, 199,
+             200]
+    for k in sorted(reads + [60, 70, 120, 150, 215]):
+        if k in reads:
+            s.at(k, 8)
+            s.read(STATUS)
+        elif k == 70:
+            s.settings(k, 0, link=0xFF)
+        elif k == 150:
+            s.at(k, 7)
+            s.write(CTRL, 1)
+        else:
+            s.at(k, 3)
+            for m in range(s.n_modules):
+                s.read(page(m, MODULE_COUNTER["CRC_ERR"]))
+                s.read(page(m, MODULE_COUNTER["LOCK_LOSS"]))
+            s.read(0x068)
+    s.at(last - 8, 0)
+    s.counters()
+    s.command("Q", last)
+
+
+def case_register_edges(s):
+    n = s.n_modules
+    page_offsets = [0x00, 0x80, 0xF0, 0xF4, 0xF8, 0xFC] + [0x40 + 4 * w for w in range(12)] + \
+        [0xC0 + 4 * w for w in range(12)]
+    holes = list(range(0x04, 0x40, 4)) + list(range(0x70, 0x80, 4)) + list(range(0x84, 0xC0, 4))
+    global_holes = list(range(0x024, 0x040, 4)) + list(range(0x050, 0x060, 4)) + list(range(0x070, 0x080, 4)) + \
+        list(range(0x0A8, 0x100, 4))
+
+    # Known shadow values first
+    s.at(2, 0)
+    s.write(IRQ_ENABLE, FULL)
+    s.write(G_L1_LATENCY, 33)
+    s.write(G_BCR, 5)
+    s.write(G_LINK, 0x24)
+    s.write(G_BUSY, 7)
+    for m in range(n):
+        s.write(page(m, 0x00), mode_word(1, m + 1))
+        for w in range(12):
+            s.write(page(m, 0x40 + 4 * w), int(s.rng.integers(0, 1 << 32)) & em.THRESHOLD_MASK)
+
+    # Pages of missing modules, every register on the first ones
+    s.at(10, 0)
+    for m in range(n, 15):
+        for offset in page_offsets if m < 3 else (0x00, 0x04, 0x40, 0x80, 0xC0, 0xF0, 0xFC):
+            s.read(page(m, offset))
+            s.write(page(m, offset), 0x00000011 if offset == 0x00 else 0x01010101)
+
+    # Unmapped words of existing pages and of the global space
+    for m in range(n):
+        for offset in holes:
+            s.read(page(m, offset))
+            s.write(page(m, offset), FULL)
+    for addr in global_holes:
+        s.read(addr)
+        s.write(addr, FULL)
+
+    # Bits 1:0 of the address are ignored
+    for addr in (0x001, 0x016, 0x043, page(0, 0x02), page(0, 0x07), page(n, 0x01)):
+        s.read(addr)
+    s.write(page(0, 0x03), mode_word(2, 4))
+    s.write(page(0, 0x05), 1)
+
+    # Error writes complete at once while an apply is pending, and a valid shadow write stalls
+    s.at(s.cursor // CYCLES + 1, 0)
+    s.apply()
+    s.write(page(n, 0x00), 1)
+    s.write(page(0, 0x04), 1)
+    s.write(0x050, 1)
+    s.write(page(0, 0x44), 0x05050505)
+    s.read(APPLY_STATUS)
+
+    # Everything reads back as written
+    s.at(s.cursor // CYCLES + 2, 0)
+    for addr in (IRQ_ENABLE, G_L1_LATENCY, G_BCR, G_LINK, G_BUSY, 0x060, 0x064, 0x068, 0x06C, STATUS, IRQ_STATUS):
+        s.read(addr)
+    for m in range(n):
+        for offset in page_offsets:
+            s.read(page(m, offset))
+
+    # A little traffic on the applied settings
+    k = s.cursor // CYCLES + 2
+    s.stream(-1, k + 80, range(n), shower_source(s))
+    for kk in range(k + 40, k + 60, 3):
+        s.l1a(kk, 4)
+    s.at(k + 75, 0)
+    s.counters()
+    s.command("Q", k + 80)
+
+
 CASES = {
     "basic": (3, 32, 1, case_basic),
     "basic_m1": (1, 32, 2, case_basic),
@@ -738,6 +937,12 @@ CASES = {
     "upsets": (3, 32, 18, case_upsets),
     "registers": (3, 32, 19, case_registers),
     "registers_m2_e8": (2, 8, 20, case_registers),
+    "link_modules": (3, 32, 22, case_link_modules),
+    "miss_saturated": (3, 32, 23, case_miss_saturated),
+    "bx_wrap": (3, 32, 24, case_bx_wrap),
+    "link_counts": (3, 32, 25, case_link_counts),
+    "register_edges_m1": (1, 32, 26, case_register_edges),
+    "register_edges_m2": (2, 32, 27, case_register_edges),
     "long_100k": (3, 32, 21, case_long),
 }
 

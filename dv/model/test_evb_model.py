@@ -209,3 +209,67 @@ def test_generated_cases_keep_to_their_crossings():
                 assert start >= -em.RESET_LEAD and end < em.CYCLES * (last + 1)
             elif command[0] not in ("M", "Q", "I", "H", "C"):
                 assert -em.RESET_LEAD <= em.CYCLES * command[1] + command[2] and command[1] <= last
+
+
+# LINK COUNTS
+def good_frame(bx=0, crc_flip=0):
+    return em.vm.build_frame(bx, [0] * 48, crc_flip=crc_flip)
+
+
+def feed(aligner, frames, lock_count, unlock_count):
+    events = []
+    for frame in frames:
+        for word in frame:
+            stored, event = aligner.word(word, lock_count, unlock_count)
+        events.append((stored is not None, event, aligner.locked))
+    return events
+
+
+def test_lock_and_unlock_counts_of_zero_act_as_one():
+    aligner = em.Aligner()
+    events = feed(aligner, [good_frame(), good_frame(crc_flip=1), good_frame(crc_flip=1), good_frame()], 0, 0)
+    assert events == [(True, None, True), (False, "LOCK_LOSS", False), (False, None, False), (True, None, True)]
+
+
+def test_counts_of_fifteen():
+    aligner = em.Aligner()
+    events = feed(aligner, [good_frame()] * 15, 15, 15)
+    assert [e[2] for e in events] == [False] * 14 + [True]
+    events = feed(aligner, [good_frame(crc_flip=2)] * 14 + [good_frame()] + [good_frame(crc_flip=2)] * 15, 15, 15)
+    assert [e[1] for e in events] == ["CRC_ERR"] * 14 + [None] + ["CRC_ERR"] * 14 + ["LOCK_LOSS"]
+    assert not aligner.locked
+
+
+# MISS FIELD AND BX WRAP
+def test_miss_field_saturates():
+    scenario, model, _ = gen.build("miss_saturated")
+    misses = [(x.words[1] >> 12) & 0xFF for x in model.seen]
+    assert misses.count(em.MISS_LIMIT) == 1 and model.notes["missed"] > em.MISS_LIMIT
+    numbers = [x.words[0] & em.EVENT_MASK for x in model.seen]
+    index = misses.index(em.MISS_LIMIT)
+    assert numbers[index] - numbers[index - 1] > em.MISS_LIMIT
+
+
+def test_event_bx_wraps_without_bcr():
+    scenario, model, _ = gen.build("bx_wrap")
+    by_crossing = {x.copy.x: x.words[1] >> 20 for x in model.seen}
+    assert by_crossing[em.vm.BX_MAX] == em.vm.BX_MAX and by_crossing[em.vm.BX_MAX + 1] == 0
+    assert by_crossing[em.vm.BX_MAX + 5] == 4
+
+
+# REGISTER MAP EDGES
+@pytest.mark.parametrize("n_modules", [1, 2, 3])
+def test_pages_and_holes_return_pslverr(n_modules):
+    model = em.Model(n_modules, 32)
+    for m in range(n_modules, 15):
+        for offset in (0x00, 0x40, 0x80, 0xC0, 0xF0):
+            assert model.read(gen.page(m, offset)) == (0, 1)
+            assert model.write_error(gen.page(m, offset), 1) == 1
+    holes = list(range(0x04, 0x40, 4)) + list(range(0x70, 0x80, 4)) + list(range(0x84, 0xC0, 4))
+    for m in range(n_modules):
+        for offset in holes:
+            assert model.read(gen.page(m, offset))[1] == 1 and model.write_error(gen.page(m, offset), 0) == 1
+    for addr in list(range(0x024, 0x040, 4)) + list(range(0x050, 0x060, 4)) + list(range(0x070, 0x080, 4)) + \
+            list(range(0x0A8, 0x100, 4)):
+        assert model.read(addr) == (0, 1) and model.write_error(addr, 0) == 1
+    assert model.read(gen.page(0, 0x03)) == (em.MODE_ZS, 0)
