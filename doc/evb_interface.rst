@@ -331,7 +331,7 @@ Global registers
    * - 0x008
      - ``CTRL``
      - WO
-     - [2:0] ``REALIGN`` per module, [8] ``CLEAR`` counters; writing 1 acts once, reads return 0
+     - [2:0] ``REALIGN`` per module (bits of modules that do not exist are ignored), [8] ``CLEAR`` counters; writing 1 acts once, reads return 0
    * - 0x00C
      - ``APPLY``
      - WO
@@ -451,6 +451,8 @@ Requests that meet
      - the write stalls until cycle X + 1
    * - event and write-1-to-clear of the same interrupt bit
      - the bit stays set
+   * - realign command and a link word of that module in its access cycle
+     - the word is dropped, as in the concentrator
 
 Fault injection points
 ----------------------

@@ -241,6 +241,86 @@ cfg_wbank_dense stopped in clock-tree synthesis in its first two runs (commits e
 
 vae_alloc builds its counts and word sums as balanced trees, because the first timing check of the sched_alloc slice failed setup by -496.1 ps on a truncation count that added 33 terms in one chain and a scan about 2.2 ns deep. eqy, run by hand with the registers matched by name, proves the new allocator equal to the old one at N_MODULES 1 with N_LANES 4 and at N_MODULES 3 with N_LANES 7.
 
+## Event buffer
+
+The event buffer (`vae_evb_top`, file list rtl/evb.f) is a second block in this repository and is used on its own.
+It keeps the full-resolution cell codes of every module for the level-1 trigger latency, and on a level-1 accept (L1A) it copies the accepted crossing into an event store as one zero-suppressed packet with a CRC-32 trailer.
+The stored packets leave in L1A order on a 32-bit stream with valid, ready and last.
+It has its own links, timer, APB port and counters, and it shares the concentrator's timer, aligner, triplicated register, voter, SECDED encoder and decoder and frame format, which are unchanged.
+
+```
+ i_mod_valid / i_mod_data (x N_MODULES)        i_l1a
+        |                                        |
+ +------v-------+   rows    +--------------+   +--v-------------+
+ | vae_evb_input|---------->| vae_evb_ring | <-| vae_evb_trigger| event counter, misses,
+ | aligners,    |           | 512 crossings|   | descriptor     | o_busy
+ | capture and  |           | 9 macros     |   | queue          |
+ | write regs   |           +------+-------+   +--+----------+--+
+ +--------------+                  | checked rows   | copy     ^ done, free
+                            +------v-------+       |          |
+                            | vae_evb_pack |<------+          |
+                            | zero suppress|------------------+
+                            | pack, CRC-32 |
+                            +------+-------+
+                                   | rows of ten words
+                            +------v-------+      +-----------------+
+                            | vae_evb_store|----->| vae_evb_readout | read-ahead buffer,
+                            | 10 macros    |      |                 | skid register
+                            +--------------+      +--------+--------+
+                                                           |
+                                     o_ro_data / o_ro_valid / o_ro_last, i_ro_ready
+
+ APB <--> vae_evb_cfg (registers, triplicated shadow and active settings, apply, counters, o_irq)
+ vae_timer (crossing timer locked to i_bx_strobe), vae_ram_1rw (one-port RAM wrapper)
+```
+
+- One aligner per module, with a capture register and a write register per module, so a frame that completes while its row is still being written never mixes with the next one.
+- A latency ring of 512 crossings in nine one-port SECDED macros (fakeram7_2048x39 in synthesis), written in phases 0 to 3 with the tag word last, read in phases 4 to 8, with module delays 0 to 6, a tag and start check per row and single-bit correction.
+- L1A latency 8 to 500 crossings, a 24-bit event counter, misses counted and reported in the next header, L1A errors counted, and `o_busy` at a programmable store occupancy.
+- One event copied per crossing on its own cycle count, with the settings of one crossing: off, raw or zero-suppressed (code above a per-cell threshold) per module, 7-bit codes packed continuously, a CRC-32 computed by the copy and stored with the packet, and a header-only packet when a relock cuts the copy.
+- An event store of ten word-interleaved macros for EVENTS packets of up to 45 words, and a readout that takes framing and length from the triplicated descriptor, sends a double-bit word as zero and keeps at least 95% of cycles busy under ready.
+- Shadow settings with an apply command at a crossing boundary, triplicated control state, counters and an interrupt.
+- Parameters N_MODULES (1 to 3, default 3) and EVENTS (4, 8, 16 or 32, default 32).
+
+The ports, registers, packet format and timing are specified in the [event buffer interface specification](doc/evb_interface.rst), the register header is [sw/vae_evb_regs.h](sw/vae_evb_regs.h), and the cases and testbench are described in [event buffer verification](doc/evb_verification.rst).
+`make ci` runs the event buffer's lint, elab, unit scripts, top-level cases, proofs, mutants and coverage beside the concentrator's.
+`make synth BLOCK=evb` synthesizes it with its macros in build/synth_evb.
+
+### Event buffer results
+
+Each figure was measured by the make target in its row on the default build (N_MODULES 3, EVENTS 32) unless the row says otherwise.
+
+| figure | target | measured | make target |
+|---|---|---|---|
+| every valid L1A gives one packet in L1A order or one counted miss reported in the next header, over 100,000 crossings with L1As at 1 in 40 crossings on average, bursts past the store depth, random backpressure with long stalls, a BCR, a link loss, a realignment and an L1_LATENCY change | all | 2,675 packets and 5 misses for 2,680 valid L1As (39 L1A errors), every packet equal to the model and every gap in the event numbers equal to the next header's miss field | `make test` (evb:long_100k) |
+| packets equal to the bit-exact model, every CRC checked by the testbench receiver | all | 3,888 packets in 27 cases equal to the model word for word, each at its first-word cycle, and 3,282 APB results | `make test` (every evb case) |
+| cycles carrying a word while ready is high and a packet is stored | >= 95% | 99.9% (34,372 of 34,399 cycles) in evb:long_100k, 100.0% in evb:l1a_flood | `make test` (evb:long_100k, evb:l1a_flood) |
+| sampled L1A to the first header word, empty store, ready high | at most 45 cycles, exact figure in the specification | 35 cycles for a 45-word packet (the specification's P1 + 21 + R), and every first word of every case at the cycle the model gives | `make test` (evb:packet_sizes, every evb case) |
+| packets differing from the model with one TMR upset per crossing and one single-bit RAM error per 64 crossings over the ring and the store | 0 | 0 of 326 packets, with 2,980 upsets and 46 RAM errors over 3,020 crossings | `make test` (evb:upsets) |
+| double-bit errors in ring words, the BX word and stored words (header, length and trailer included) | the flags and zero words of the specification and nothing else | pass, the receiver's CRC check fails exactly on the packets with a zeroed word | `make test` (evb:ram_errors) |
+| unit testbenches (ring with input and timer, trigger, copy, store with readout, registers) | pass | 5 of 5 | `make test` |
+| proofs: queue order, accepted plus missed equals valid, the copy reads the right row, no read before the copy is complete, the stream holds while stalled | all pass, depth stated | 3 proofs with 4 tasks pass, all complete at small sizes ([Proofs](doc/formal.rst)) | `make formal` |
+| mutants of the event buffer's units | at least 10 | 11 drawn, 11 killed (M32 to M42 in dv/mutants/mutants.tsv) | `make mutants` |
+| RTL line and branch coverage over the event buffer's cases (evb:long_100k runs without coverage) | >= 90% | 100.0% of 652 lines, 99.6% of 774 branches (26 excluded lines of constant functions, each with its reason in dv/coverage_exclusions.txt) | `make coverage` |
+| test plan cover points hit | all | 45 of 45 | `make coverage` |
+| setup slack at 2778 ps at WC, before placement | >= 0 | +649.6 ps, 0 failing endpoints, worst from `i_mod_data` into the input unit's capture registers | `make synth BLOCK=evb` |
+| hold slack at BC, before clock-tree synthesis | >= 0 | -20.9 ps on 320 endpoints, all of them data pins of the store macros (`target:evb-synth-hold`) | `make synth BLOCK=evb` |
+| layout of the whole block with its macros at 360 MHz | pass | not run (`target:evb-layout`) | `make pnr` |
+
+`make synth BLOCK=evb` was run once on commit 6cbeb45 (13 min for the target, 1.0 GB peak): 172,400 cells, 32,041 flops, 19 macros and 89,562 um2, of which the macros take most, with 159 of 159 triplicated registers keeping their three copies.
+
+| unit | cells | area (um2) | flops | macros | triplicated flops | worst setup slack at WC (ps) | worst hold slack at BC (ps) |
+|---|---|---|---|---|---|---|---|
+| u_timer | 818 | 127.3 | 168 | 0 | 168 | +1587.7 | +56.0 |
+| u_input | 11,197 | 1,978.2 | 3,234 | 0 | 270 | +649.6 | +30.8 |
+| u_ring | 14,676 | 32,224.7 | 2,163 | 9 | 603 | +1298.6 | +19.1 |
+| u_trigger | 4,552 | 725.1 | 1,068 | 0 | 1,068 | +1429.7 | +27.8 |
+| u_pack | 93,901 | 13,930.2 | 16,562 | 0 | 6,372 | +1712.0 | +29.1 |
+| u_store | 5,433 | 34,279.0 | 391 | 10 | 0 | +1575.2 | -20.9 |
+| u_readout | 8,618 | 1,044.1 | 863 | 0 | 159 | +1426.4 | +31.0 |
+| u_cfg | 33,189 | 5,250.1 | 7,586 | 0 | 7,554 | +999.2 | +32.5 |
+| top level | 16 | 3.4 | 6 | 0 | 6 | +898.8 | +27.8 |
+
 ## Known issues
 
 The list is in [Known issues](doc/known_issues.rst).
