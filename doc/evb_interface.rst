@@ -188,7 +188,7 @@ The event BX is bad when word 11 of module 0 in row X has a double-bit error or 
 The event BX is then 0 and the event header's BX-bad flag is set.
 Otherwise the event BX is bits 11:0 of that word.
 A double-bit error there counts one on ``RING_UNCORR``, and a single-bit error one on ``RING_CORR``.
-When the tag mismatches, the word counts nothing, whatever its errors.
+A word without a double-bit error whose tag mismatches counts nothing, so its single-bit error is not counted either.
 
 Module checks
 ~~~~~~~~~~~~~
@@ -424,7 +424,7 @@ Radiation tolerance
 
 Every FSM, counter, pointer, descriptor, setting and the event counter is held in three copies that are voted and refreshed every cycle.
 A cycle with a copy mismatch in any register of a group counts one SEU on that group's counter in that cycle, so a read whose setup phase is in the next cycle or later sees it.
-The groups are the modules (their aligner and settings) and the global group (everything else).
+The groups are the modules (their aligner, their capture and write flags in the input unit, and their settings) and the global group (everything else).
 RAM words carry SECDED, and data registers (capture and write registers, the copy's data path and the read-ahead buffer) have one copy.
 
 Requests that meet

@@ -33,4 +33,4 @@ Event buffer
 - ``target:evb-layout``: the event buffer has not been laid out. Its requirement figure is 360 MHz at WC and BC with a layout of the whole block with its macros, and that layout, its gate-level checks and its release follow in a later step.
 - ``weakness:evb-unit-models``: the unit testbenches of the event buffer (ring with input and timer, trigger, copy, store with readout, registers) each check their unit against a model written by the author of that unit's RTL, so they are not independent of its reading of the specification. The copy's model is a separate Python packer, and it agrees with the top-level reference model on every packet of a one-off comparison (not in the suite). The top-level reference model and testbench were written from the specification and the ports only, and every top-level case passes against them.
 - ``weakness:evb-gate``: no netlist of the event buffer has been simulated. The PDK's Verilog view of fakeram7_2048x39 writes the OR of the new word and the old one, so a gate-level simulation would need the project's own model of the macro (vae_ram_1rw without ``VAE_ASAP7_MACROS``) in place of that view.
-
+- ``weakness:evb-reset-stale-row``: a ring row keeps its contents across a reset, and the crossing numbers start again from 0 after it. When a relock cuts the write of row a after the reset, the sub-rows from the relock on keep the words of the run before the reset, the tag included. If that run had written the same crossing number a into the row, the tag and start checks pass and a copy of row a can mix sub-rows of the two runs. It needs a reset, a run of at least a crossings before it and a relock in phases 1 to 3 of crossing a + 1 after it. No case runs it, and the specification does not yet rule it out. Clearing the ring at reset, or adding a run number to the tag, would close it.
