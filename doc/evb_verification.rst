@@ -158,6 +158,33 @@ Cases
      - 3/32
      - 100,000 crossings with L1As at 1 in 40 on average and bursts past the store depth, random backpressure with long stalls, a BCR, a link loss, a realign, a relock and an ``L1_LATENCY`` change, with ``G`` windows; about a minute to generate
 
+Test plan cover points
+----------------------
+
+``dv/tb_evb/vae_evb_tb_cover.sv`` holds the test plan of the event buffer as 45 cover points, taken at the ports of the design and from the pins the testbench drives, never from inside the RTL.
+It decodes the headers of packets whose trailer is their CRC-32.
+``make coverage`` fails when one of them is never hit over the cases, unless the known-issues list names it as ``cover:NAME``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - points
+   * - packets
+     - the 45-word packet, a header-only packet with the relock flag alone, a packet before the start, the BX-bad flag, a packet whose CRC check fails, a miss field above 0 and at 255
+   * - modes and subpacket flags
+     - each mode (off, raw, zero-suppressed), a zero-suppressed subpacket with every cell kept and with none kept, and each of the five subpacket flags
+   * - stream and backpressure
+     - back-to-back packets, a stall with valid high, a stall on a last word, three words taken in consecutive cycles after a stall (the skid register), ``o_busy`` high under a stall, low under a stall and falling
+   * - trigger
+     - an L1A while the timer is stopped, and a nonzero ``L1A_ERR`` count read
+   * - register port
+     - PSLVERR, and a write that stalls behind a pending apply
+   * - interrupt bits read
+     - every bit of ``IRQ_STATUS`` read as set (lock loss, CRC error and BX mismatch for each module), and ``o_irq`` high
+   * - reset
+     - a reset with a packet on the stream
+
 Testbench
 ---------
 
