@@ -6,6 +6,7 @@ import zlib
 from collections import deque
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import case_file  # noqa: E402
 import vae_model as vm  # noqa: E402
 
 # CONSTANTS
@@ -305,7 +306,7 @@ class Seen:
 
 
 # MODEL
-class Model:
+class Model(case_file.ApbMaster):
     def __init__(self, n_modules, events):
         self.n_modules, self.events = n_modules, events
         self.ring = Memory(3 * 3, SUB_ROWS * RING_ROWS)
@@ -803,37 +804,16 @@ class Model:
         self.upsets = 0
 
     # APB MASTER
-    def apb_cycle(self, t, ready, reset):
-        if self.apb_current is None:
-            if self.apb_next >= len(self.apb_ops) or t < self.apb_free:
-                return
-            op = self.apb_ops[self.apb_next]
-            if t < op["time"]:
-                return
-            self.apb_current = op
-            op["setup"] = t
-            op["decoded"] = not reset
-            if not op["decoded"]:
-                op["rdata"], op["err"] = 0, 0
-                return
-            if not op["write"]:
-                op["rdata"], op["err"] = self.read(op["addr"])
-            return
-        op = self.apb_current
-        if not ready:
-            return
-        if op["write"] and op["decoded"]:
-            err = self.write_error(op["addr"], op["data"])
-            if not err:
-                if self.stalls(op["addr"], t):
-                    op["stalled"] = True
-                    return
-                self.write(t, op["addr"], op["data"])
-            op["rdata"], op["err"] = 0, err
-        op["done"] = t
-        self.apb_current = None
-        self.apb_next += 1
-        self.apb_free = t + 1
+    def apb_read(self, t, addr):
+        return self.read(addr)
+
+    def apb_write(self, t, addr, data):
+        err = self.write_error(addr, data)
+        if not err:
+            if self.stalls(addr, t):
+                return None
+            self.write(t, addr, data)
+        return 0, err
 
     # LINKS
     def link_word(self, t, m, word):
@@ -900,11 +880,7 @@ class Model:
                     events.setdefault(t, []).append(("word", m, word))
                     t += 1
             elif kind in ("W", "R"):
-                write = kind == "W"
-                self.apb_ops.append({"time": CYCLES * command[1] + command[2], "write": write, "addr": command[3],
-                                     "data": command[4] if write else 0,
-                                     "mask": 0 if write else (command[4] if len(command) > 4 else FULL),
-                                     "index": len(self.apb_ops), "stalled": False})
+                self.apb_ops.append(case_file.apb_operation(command, len(self.apb_ops), CYCLES))
             elif kind == "B":
                 bcr_pins.add(CYCLES * command[1] + command[2])
             elif kind == "T":
@@ -1063,13 +1039,7 @@ class Model:
             lines.append("K %d %d %s" % (i, state, " ".join("%08x" % w for w in seen.words)))
             lines.append("O %d %d %d" % (i, seen.first_valid // CYCLES, seen.first_valid % CYCLES))
         lines.append("Z %d" % len(self.seen))
-        for op in self.apb_ops:
-            if op["write"]:
-                lines.append("A %d 00000000 00000000 %d" % (op["index"], op["err"]))
-            else:
-                mask = op["mask"]
-                lines.append("A %d %08x %08x %d" % (op["index"], op["rdata"] & mask, mask, op["err"]))
-            lines.append("E %d %d %d" % (op["index"], op["done"] // CYCLES, op["done"] % CYCLES))
+        lines += case_file.apb_lines(self.apb_ops, CYCLES)
         for k in sorted(self.irq_checks):
             levels = self.irq_checks[k]
             if len(set(levels)) == 1:
@@ -1077,46 +1047,18 @@ class Model:
         for k in sorted(self.busy_checks):
             if self.busy_checks[k] is not None:
                 lines.append("H %d %d" % (k, self.busy_checks[k]))
-        for indices, total in self.sums:
-            lines.append("C %d %s" % (total, " ".join(str(i) for i in indices)))
+        lines += case_file.sum_lines(self.sums)
         return lines
 
 
 # STIMULUS FILES
+STIMULUS_READERS = {
+    "T": lambda fields: ("T", int(fields[1]), int(fields[2])),
+    "Y": lambda fields: ("Y",) + tuple(int(x) for x in fields[1:5]),
+    "V": lambda fields: ("V", int(fields[1]), int(fields[2]), fields[3]) + tuple(int(x) for x in fields[4:7]),
+    "M": lambda fields: ("M", int(fields[1])),
+}
+
+
 def parse_stimulus(text):
-    commands = []
-    header = None
-    for line in text.splitlines():
-        line = line.strip()
-        if not line or line.startswith("#"):
-            continue
-        fields = line.split()
-        kind = fields[0]
-        if kind == "P":
-            header = (int(fields[1]), int(fields[2]))
-        elif kind == "F":
-            k, p, m, gaps = (int(x) for x in fields[1:5])
-            commands.append(("F", k, p, m, gaps, [int(w, 16) for w in fields[5:11]]))
-        elif kind == "J":
-            commands.append(("J", int(fields[1]), int(fields[2]), int(fields[3]), int(fields[4], 16)))
-        elif kind == "W":
-            commands.append(("W", int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4], 16)))
-        elif kind == "R":
-            commands.append(("R", int(fields[1]), int(fields[2]), int(fields[3], 16)))
-        elif kind in ("B", "S", "U", "T"):
-            commands.append((kind, int(fields[1]), int(fields[2])))
-        elif kind in ("N", "Q"):
-            commands.append((kind, int(fields[1])))
-        elif kind == "X":
-            commands.append(("X", int(fields[1]), int(fields[2]), int(fields[3])))
-        elif kind == "Y":
-            commands.append(("Y",) + tuple(int(x) for x in fields[1:5]))
-        elif kind == "V":
-            commands.append(("V", int(fields[1]), int(fields[2]), fields[3]) + tuple(int(x) for x in fields[4:7]))
-        elif kind == "M":
-            commands.append(("M", int(fields[1])))
-        else:
-            raise ValueError("unknown stimulus command: %s" % line)
-    if header is None:
-        raise ValueError("stimulus has no P line")
-    return header, commands
+    return case_file.parse_stimulus(text, STIMULUS_READERS)

@@ -1,13 +1,13 @@
 #!/usr/bin/env python3
 """Scenario generator: writes stim.txt and expect.txt for one named case from the reference model."""
 
-import argparse
 import os
 import sys
 
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import case_file  # noqa: E402
 import showers  # noqa: E402
 import vae_model as vm  # noqa: E402
 
@@ -33,8 +33,10 @@ def quota_word(g=2, cap=6, q=1):
     return g | (cap << 4) | (q << 8)
 
 
-class Scenario:
+class Scenario(case_file.Script):
     """Builds a command list in time order and keeps the generator's view of crossing numbers and BX."""
+
+    CYCLES = CYCLES
 
     def __init__(self, n_modules, n_lanes, seed):
         self.n_modules, self.n_lanes = n_modules, n_lanes
@@ -51,10 +53,6 @@ class Scenario:
         self.refusing = False  # the case expects refused swaps
 
     # TIME AND BX
-    def at(self, k, p=2):
-        self.cursor = CYCLES * k + p
-        return self
-
     def dut_crossing(self, k):
         start, dut = [s for s in self.segments if s[0] <= k][-1]
         return dut + k - start
@@ -67,20 +65,6 @@ class Scenario:
         return (dut - base) % (vm.BX_MAX + 1)
 
     # APB
-    def write(self, addr, data):
-        k, p = divmod(self.cursor, CYCLES)
-        self.commands.append(("W", k, p, addr, data))
-        self.cursor += 2
-        self.operations += 1
-        return self.operations - 1
-
-    def read(self, addr, mask=FULL):
-        k, p = divmod(self.cursor, CYCLES)
-        self.commands.append(("R", k, p, addr, mask))
-        self.cursor += 2
-        self.operations += 1
-        return self.operations - 1
-
     def load_weights(self, words):
         for w, word in enumerate(words):
             self.write(0x400 + 4 * w, word)
@@ -3390,49 +3374,19 @@ def build(name, seed=None):
     return scenario, model, expect
 
 
+STIMULUS_WRITERS = {"V": lambda command: "V %d %d %d %d %d" % command[1:]}
+
+
 def stimulus_lines(scenario):
-    lines = ["P %d %d" % (scenario.n_modules, scenario.n_lanes)]
-    for command in scenario.commands:
-        kind = command[0]
-        if kind == "F":
-            _, k, p, m, gaps, words = command
-            lines.append("F %d %d %d %d %s" % (k, p, m, gaps, " ".join("%016x" % w for w in words)))
-        elif kind == "J":
-            lines.append("J %d %d %d %016x" % command[1:])
-        elif kind == "W":
-            lines.append("W %d %d %03x %08x" % command[1:])
-        elif kind == "R":
-            lines.append("R %d %d %03x" % command[1:4])
-        elif kind in ("B", "S", "U"):
-            lines.append("%s %d %d" % command)
-        elif kind in ("N", "Q"):
-            lines.append("%s %d" % command)
-        elif kind == "X":
-            lines.append("X %d %d %d" % command[1:])
-        elif kind == "V":
-            lines.append("V %d %d %d %d %d" % command[1:])
-    return lines
+    return case_file.stimulus_lines((scenario.n_modules, scenario.n_lanes), scenario.commands, STIMULUS_WRITERS)
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("name", nargs="?")
-    parser.add_argument("--list", action="store_true")
-    parser.add_argument("--seed", type=int)
-    parser.add_argument("--out")
-    args = parser.parse_args()
-    if args.list:
-        for name, (n_modules, n_lanes, _, _) in CASES.items():
-            print(name, n_modules, n_lanes)
+    args = case_file.case_arguments(__doc__, CASES)
+    if args is None:
         return
-    if not args.name or not args.out or args.name not in CASES:
-        parser.error("give a case name from --list and --out")
     scenario, model, expect = build(args.name, args.seed)
-    os.makedirs(args.out, exist_ok=True)
-    with open(os.path.join(args.out, "stim.txt"), "w") as handle:
-        handle.write("\n".join(stimulus_lines(scenario)) + "\n")
-    with open(os.path.join(args.out, "expect.txt"), "w") as handle:
-        handle.write("\n".join(expect) + "\n")
+    case_file.write_case(args.out, stimulus_lines(scenario), expect)
     notes = model.notes
     print("%s: %d stimulus lines, %d expectation lines, %d fixed records checked" % (
         args.name, len(scenario.commands) + 1, len(expect), notes["fixed_checked"]))

@@ -1,13 +1,13 @@
 #!/usr/bin/env python3
 """Case generator of the event buffer: writes stim.txt and expect.txt for one named case from the model."""
 
-import argparse
 import os
 import sys
 
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import case_file  # noqa: E402
 import evb_model as em  # noqa: E402
 import showers  # noqa: E402
 import vae_model as vm  # noqa: E402
@@ -39,8 +39,10 @@ def threshold_words(thresholds):
     return words
 
 
-class Scenario:
+class Scenario(case_file.Script):
     """Builds the command list of one case; frame BX values are filled in from a timer pass at the end."""
+
+    CYCLES = CYCLES
 
     def __init__(self, n_modules, events, seed):
         self.n_modules, self.events = n_modules, events
@@ -54,25 +56,6 @@ class Scenario:
         self.skip_interrupted = True
         self.windows = False
         self.checks = []
-
-    def at(self, k, p=2):
-        self.cursor = CYCLES * k + p
-        return self
-
-    # APB
-    def write(self, addr, data):
-        k, p = divmod(self.cursor, CYCLES)
-        self.commands.append(("W", k, p, addr, data))
-        self.cursor += 2
-        self.operations += 1
-        return self.operations - 1
-
-    def read(self, addr, mask=FULL):
-        k, p = divmod(self.cursor, CYCLES)
-        self.commands.append(("R", k, p, addr, mask))
-        self.cursor += 2
-        self.operations += 1
-        return self.operations - 1
 
     def apply(self):
         return self.write(APPLY, 1)
@@ -1030,51 +1013,24 @@ def build(name, seed=None):
     return scenario, model, expect
 
 
+STIMULUS_WRITERS = {
+    "T": lambda command: "%s %d %d" % command,
+    "M": lambda command: "%s %d" % command,
+    "Y": lambda command: "Y %d %d %d %d" % command[1:],
+    "V": lambda command: "V %d %d %s %d %d %d" % command[1:],
+}
+
+
 def stimulus_lines(scenario):
-    lines = ["P %d %d" % (scenario.n_modules, scenario.events)]
-    for command in scenario.commands:
-        kind = command[0]
-        if kind == "F":
-            _, k, p, m, gaps, words = command
-            lines.append("F %d %d %d %d %s" % (k, p, m, gaps, " ".join("%016x" % w for w in words)))
-        elif kind == "J":
-            lines.append("J %d %d %d %016x" % command[1:])
-        elif kind == "W":
-            lines.append("W %d %d %03x %08x" % command[1:])
-        elif kind == "R":
-            lines.append("R %d %d %03x" % command[1:4])
-        elif kind in ("B", "S", "U", "T"):
-            lines.append("%s %d %d" % command)
-        elif kind in ("N", "Q", "M"):
-            lines.append("%s %d" % command)
-        elif kind == "X":
-            lines.append("X %d %d %d" % command[1:])
-        elif kind == "Y":
-            lines.append("Y %d %d %d %d" % command[1:])
-        elif kind == "V":
-            lines.append("V %d %d %s %d %d %d" % command[1:])
-    return lines
+    return case_file.stimulus_lines((scenario.n_modules, scenario.events), scenario.commands, STIMULUS_WRITERS)
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("name", nargs="?")
-    parser.add_argument("--list", action="store_true")
-    parser.add_argument("--seed", type=int)
-    parser.add_argument("--out")
-    args = parser.parse_args()
-    if args.list:
-        for name, (n_modules, events, _, _) in CASES.items():
-            print(name, n_modules, events)
+    args = case_file.case_arguments(__doc__, CASES)
+    if args is None:
         return
-    if not args.name or not args.out or args.name not in CASES:
-        parser.error("give a case name from --list and --out")
     scenario, model, expect = build(args.name, args.seed)
-    os.makedirs(args.out, exist_ok=True)
-    with open(os.path.join(args.out, "stim.txt"), "w") as handle:
-        handle.write("\n".join(stimulus_lines(scenario)) + "\n")
-    with open(os.path.join(args.out, "expect.txt"), "w") as handle:
-        handle.write("\n".join(expect) + "\n")
+    case_file.write_case(args.out, stimulus_lines(scenario), expect)
     notes = model.notes
     print("%s: %d packets, %d accepted, %d missed, %d cut, %d before the start, %d L1A errors" % (
         args.name, len(model.seen), notes["accepted"], notes["missed"], notes["cut"], notes["before"],

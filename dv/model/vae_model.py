@@ -1,8 +1,13 @@
 """Bit-exact transaction-level reference model of Veronica-AE."""
 
 import heapq
+import os
+import sys
 
 import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import case_file  # noqa: E402
 
 # CONSTANTS
 SYNC = 0xA5C3
@@ -444,7 +449,7 @@ class Module:
         self.cut_armed = False
 
 
-class Model:
+class Model(case_file.ApbMaster):
     def __init__(self, n_modules, n_lanes):
         self.n_modules, self.n_lanes = n_modules, n_lanes
         self.expect = []
@@ -1202,41 +1207,13 @@ class Model:
         self.upsets = 0
 
     # APB MASTER
-    def apb_cycle(self, t, ready, reset):
-        """One cycle of the APB master; reset is set while i_rst_n is low."""
-        if self.apb_current is None:
-            if self.apb_next >= len(self.apb_ops) or t < self.apb_free:
-                return
-            op = self.apb_ops[self.apb_next]
-            if t < op["time"]:
-                return
-            self.apb_current = op
-            op["setup"] = t
+    def apb_read(self, t, addr):
+        return self.access(t, addr, False, 0)
 
-            # A setup phase with i_rst_n low is not decoded, so the access
-            # returns zero data, no error and has no effect when it completes.
-            op["decoded"] = not reset
-            if not op["decoded"]:
-                op["rdata"], op["err"] = 0, 0
-                return
-
-            # A read is sampled in its setup cycle, so a change in its access
-            # cycle (the first strobe, a boundary) is not seen.
-            if not op["write"]:
-                op["rdata"], op["err"] = self.access(t, op["addr"], False, 0)
-            return
-        op = self.apb_current
-        if not ready:
-            return
-        if op["write"] and op["decoded"]:
-            if self.stalls(op["addr"] & 0xFFC, t):
-                op["stalled"] = True
-                return
-            op["rdata"], op["err"] = self.access(t, op["addr"], True, op["data"])
-        op["done"] = t
-        self.apb_current = None
-        self.apb_next += 1
-        self.apb_free = t + 1
+    def apb_write(self, t, addr, data):
+        if self.stalls(addr & 0xFFC, t):
+            return None
+        return self.access(t, addr, True, data)
 
     # SIMULATION
     def run(self, commands):
@@ -1280,11 +1257,9 @@ class Model:
                 self.link_busy[(t, m)] = command
                 self.events.setdefault(t, []).append(("word", m, command[4]))
             elif kind in ("W", "R"):
-                write = kind == "W"
-                self.apb_ops.append({"time": CYCLES * command[1] + command[2], "write": write,
-                                     "addr": command[3], "data": command[4] if write else 0,
-                                     "mask": 0 if write else (command[4] if len(command) > 4 else 0xFFFFFFFF),
-                                     "index": len(self.apb_ops), "stalled": False, "dropped": False})
+                operation = case_file.apb_operation(command, len(self.apb_ops), CYCLES)
+                operation["dropped"] = False
+                self.apb_ops.append(operation)
             elif kind == "B":
                 bcr_pins.append(CYCLES * command[1] + command[2])
             elif kind in ("U", "V"):
@@ -1513,49 +1488,14 @@ class Model:
                 lane_phase = self.expect_lanes(lines, k, shown, lane_phase, latents)
             if k in self.irq_checks:
                 lines.append("I %d %d" % (k, self.irq_checks[k]))
-        for op in self.apb_ops:
-            if op["write"]:
-                lines.append("A %d 00000000 00000000 %d" % (op["index"], op["err"]))
-            else:
-                mask = op["mask"]
-                lines.append("A %d %08x %08x %d" % (op["index"], op["rdata"] & mask, mask, op["err"]))
-            lines.append("E %d %d %d" % (op["index"], op["done"] // CYCLES, op["done"] % CYCLES))
-        for indices, total in self.sums:
-            lines.append("C %d %s" % (total, " ".join(str(i) for i in indices)))
+        lines += case_file.apb_lines(self.apb_ops, CYCLES)
+        lines += case_file.sum_lines(self.sums)
         return lines
 
 
 # STIMULUS FILES
+STIMULUS_READERS = {"V": lambda fields: ("V",) + tuple(int(x) for x in fields[1:6])}
+
+
 def parse_stimulus(text):
-    commands = []
-    header = None
-    for line in text.splitlines():
-        line = line.strip()
-        if not line or line.startswith("#"):
-            continue
-        fields = line.split()
-        kind = fields[0]
-        if kind == "P":
-            header = (int(fields[1]), int(fields[2]))
-        elif kind == "F":
-            k, p, m, gaps = (int(x) for x in fields[1:5])
-            commands.append(("F", k, p, m, gaps, [int(w, 16) for w in fields[5:11]]))
-        elif kind == "J":
-            commands.append(("J", int(fields[1]), int(fields[2]), int(fields[3]), int(fields[4], 16)))
-        elif kind == "W":
-            commands.append(("W", int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4], 16)))
-        elif kind == "R":
-            commands.append(("R", int(fields[1]), int(fields[2]), int(fields[3], 16)))
-        elif kind in ("B", "S", "U"):
-            commands.append((kind, int(fields[1]), int(fields[2])))
-        elif kind in ("N", "Q"):
-            commands.append((kind, int(fields[1])))
-        elif kind == "X":
-            commands.append(("X", int(fields[1]), int(fields[2]), int(fields[3])))
-        elif kind == "V":
-            commands.append(("V",) + tuple(int(x) for x in fields[1:6]))
-        else:
-            raise ValueError("unknown stimulus command: %s" % line)
-    if header is None:
-        raise ValueError("stimulus has no P line")
-    return header, commands
+    return case_file.parse_stimulus(text, STIMULUS_READERS)

@@ -3,8 +3,12 @@
 import pathlib
 import re
 import subprocess
+import sys
 
 import pytest
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+from rtl_constants import sv_constants  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HEADER = ROOT / "sw" / "vae_evb_regs.h"
@@ -56,21 +60,6 @@ FIELDS = {
     "VAE_EVB_LINK_FIELD(3u, 3u)": 0x33, "VAE_EVB_THRESHOLD_SHIFT(7u)": 24,
     "VAE_EVB_EVENT_NUMBER(0xFFFFFFFFu)": 0xFFFFFF,
 }
-
-
-def sv_constants(*paths):
-    values = {}
-    pattern = re.compile(r"parameter\s+(?:logic\s*\[[^\]]*\]|int unsigned)\s+(\w+)\s*=\s*([^;]+);")
-    for path in paths:
-        for name, value in pattern.findall(path.read_text()):
-            value = value.strip()
-            based = re.fullmatch(r"\d*'([hdb])([0-9A-Fa-f_]+)", value)
-            if based:
-                base = {"h": 16, "d": 10, "b": 2}[based.group(1)]
-                values[name] = int(based.group(2).replace("_", ""), base)
-            elif re.fullmatch(r"\d+", value):
-                values[name] = int(value)
-    return values
 
 
 @pytest.fixture(scope="module")

@@ -3,6 +3,10 @@
 import pathlib
 import re
 import subprocess
+import sys
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parent))
+from rtl_constants import sv_constants  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HEADER = ROOT / "sw" / "vae_regs.h"
@@ -37,20 +41,6 @@ IRQ_BITS = {
     "VAE_IRQ_WATCHDOG": "IRQ_WATCHDOG", "VAE_IRQ_STROBE": "IRQ_STROBE", "VAE_IRQ_WERR": "IRQ_WERR",
     "VAE_IRQ_SWAP_REFUSED": "IRQ_SWAP_REFUSED", "VAE_IRQ_SEU": "IRQ_SEU",
 }
-
-
-def sv_constants(path):
-    values = {}
-    pattern = re.compile(r"parameter\s+(?:logic\s*\[[^\]]*\]|int unsigned)\s+(\w+)\s*=\s*([^;]+);")
-    for name, value in pattern.findall(path.read_text()):
-        value = value.strip()
-        based = re.fullmatch(r"\d*'([hdb])([0-9A-Fa-f_]+)", value)
-        if based:
-            base = {"h": 16, "d": 10, "b": 2}[based.group(1)]
-            values[name] = int(based.group(2).replace("_", ""), base)
-        elif re.fullmatch(r"\d+", value):
-            values[name] = int(value)
-    return values
 
 
 def header_value(name, argument=0):

@@ -1,3 +1,4 @@
++incdir+.
 vae_tb_pkg.sv
 vae_link_bfm.sv
 vae_apb_bfm.sv

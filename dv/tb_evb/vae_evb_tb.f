@@ -1,3 +1,4 @@
++incdir+../tb
 ../tb/vae_tb_pkg.sv
 vae_evb_tb_pkg.sv
 ../tb/vae_link_bfm.sv
