@@ -9,12 +9,8 @@ module vae_ram_1rw #(
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_addr,
     input  logic [ WIDTH-1:0] i_wdata,
-    output logic [ WIDTH-1:0] o_rdata   // word read in the cycle before, held otherwise
+    output logic [ WIDTH-1:0] o_rdata   // valid in the cycle after the read only
 );
-
-  logic read;
-
-  assign read = i_ce && !i_we;
 
 `ifdef VAE_ASAP7_MACROS
   // MACRO
@@ -27,8 +23,6 @@ module vae_ram_1rw #(
   end
 
   logic [MACRO_WIDTH-1:0] macro_rdata;
-  logic read_r;
-  logic [WIDTH-1:0] hold_r;
 
   fakeram7_2048x39 u_macro (
       .rd_out (macro_rdata),
@@ -39,23 +33,22 @@ module vae_ram_1rw #(
       .ce_in  (i_ce)
   );
 
-  // The macro drives its output after every enabled cycle, writes included, and leaves it
-  // unknown after a disabled one, so the word of the last read is kept here.
-  always_ff @(posedge i_clk) begin
-    read_r <= read;
-    if (read_r) hold_r <= macro_rdata[WIDTH-1:0];
-  end
-
-  assign o_rdata = read_r ? macro_rdata[WIDTH-1:0] : hold_r;
+  assign o_rdata = macro_rdata[WIDTH-1:0];
 
 `else
   // STORAGE
   logic [WIDTH-1:0] mem_r[DEPTH];
   logic [WIDTH-1:0] rdata_r;
+  logic read;
 
+  assign read = i_ce && !i_we;
+
+  // The output turns to random data in every cycle that follows no read, as the macro's does, so
+  // a caller that uses a word later than the cycle after its read fails in simulation.
   always_ff @(posedge i_clk) begin
     if (i_ce && i_we) mem_r[i_addr] <= i_wdata;
     if (read) rdata_r <= mem_r[i_addr];
+    else rdata_r <= WIDTH'({$urandom, $urandom});
   end
 
   assign o_rdata = rdata_r;

@@ -44,8 +44,8 @@ module vae_evb_pack
   end
 
   // SETTINGS OF THE COPIES IN FLIGHT
-  // Two slots are enough. After a copy that is not cut the next copy starts at P1 + 9 at the
-  // earliest, so its slot is written again at P1 + 10 or later, once the results have used it.
+  // Two slots are enough. Copies less than nine cycles apart need a relock at the later start, and
+  // relocks come at least 19 cycles apart, so a slot is written again at P1 + 10 or later.
   logic set_write;
   logic set_read;
   logic pointer_seu;
@@ -162,6 +162,7 @@ module vae_evb_pack
   // ZERO SUPPRESSION
   logic [MAX_MODULES-1:0][SUB_WORDS-1:0][WORD_W-1:0] sub_words;
   logic [MAX_MODULES-1:0][SUB_LEN_W-1:0] sub_length;
+  logic [MAX_MODULES-1:0] zs_seu;
 
   for (genvar m = 0; m < MAX_MODULES; m++) begin : g_module
     if (m < N_MODULES) begin : g_zs
@@ -176,11 +177,13 @@ module vae_evb_pack
           .i_threshold(slot_threshold[set_read][m]),
           .i_result   (i_result[m]),
           .o_words    (sub_words[m]),
-          .o_length   (sub_length[m])
+          .o_length   (sub_length[m]),
+          .o_seu      (zs_seu[m])
       );
     end else begin : g_absent
       assign sub_words[m]  = '0;
       assign sub_length[m] = '0;
+      assign zs_seu[m]     = 1'b0;
     end
   end
 
@@ -198,9 +201,8 @@ module vae_evb_pack
 
   always_ff @(posedge i_clk) begin
     if (stage_valid[ZS_STAGES-1]) begin
-      tail_r <= tail_nxt;
+      tail_r  <= tail_nxt;
       first_r <= sub_words[0];
-      first_length_r <= sub_length[0];
     end
   end
 
@@ -208,13 +210,13 @@ module vae_evb_pack
   logic length_seu;
 
   vae_tmr_reg #(
-      .WIDTH(LENGTH_W)
+      .WIDTH(LENGTH_W + SUB_LEN_W)
   ) u_length (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_load    (stage_valid[ZS_STAGES-1]),
-      .i_d       (length_nxt),
-      .o_q       (length),
+      .i_d       ({length_nxt, sub_length[0]}),
+      .o_q       ({length, first_length_r}),
       .o_mismatch(length_seu)
   );
 
@@ -246,7 +248,7 @@ module vae_evb_pack
       .o_seu        (crc_seu)
   );
 
-  assign o_seu = pointer_seu | (|slot_seu) | stage_seu | length_seu | crc_seu;
+  assign o_seu = pointer_seu | (|slot_seu) | stage_seu | (|zs_seu) | length_seu | crc_seu;
 
   // ASSERTIONS
   logic [DATA_WORDS-1:0] word_inside;
@@ -257,15 +259,16 @@ module vae_evb_pack
     end
   end
 
-  // A copy that is not cut leaves the next copy start to its P1 + 9, which the settings slots and
-  // the single packet buffer rely on.
+  // A copy that reads the ring has no other copy start before its P1 + 9, which a packet of more
+  // than one row needs from the single packet buffer. Cut and before-start copies write one row.
   // verilog_format: off
   a_result_after_start: assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_result_valid |-> $past(i_copy_start, T_RESULT));
   a_copy_spacing: assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_result_valid && !i_result_cut |-> !$past(i_copy_start, 2) && !$past(i_copy_start, 3)
-      && !$past(i_copy_start, 4) && !$past(i_copy_start, 5) && !$past(i_copy_start, 6)
-      && !$past(i_copy_start, 7) && !$past(i_copy_start, 8) && !$past(i_copy_start, 9));
+      i_result_valid && !i_result_cut && !copy.before_start |-> !$past(i_copy_start, 2)
+      && !$past(i_copy_start, 3) && !$past(i_copy_start, 4) && !$past(i_copy_start, 5)
+      && !$past(i_copy_start, 6) && !$past(i_copy_start, 7) && !$past(i_copy_start, 8)
+      && !$past(i_copy_start, 9));
   // verilog_format: on
   a_cut_in_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

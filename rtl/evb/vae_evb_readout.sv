@@ -90,8 +90,8 @@ module vae_evb_readout
   assign flight_last_nxt = read && last_row;
 
   // ROW ARRIVAL
-  // The store output belongs to the row read in the cycle before, and is held after it, so only
-  // the first flight_r macros carry words of that row.
+  // The store output is valid only in the cycle after a read, and only the first flight_r macros
+  // carry words of that row.
   logic [STORE_MACROS-1:0] arrived;
   logic [STORE_MACROS-1:0][WORD_W-1:0] word;
 

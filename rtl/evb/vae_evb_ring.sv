@@ -55,8 +55,8 @@ module vae_evb_ring
   typedef logic [RING_MOD_WORDS-1:0][WORD_W-1:0] words_t;
 
   // CONTEXT TYPES
-  // Two copies are in flight at most, because a second copy can start within nine cycles only
-  // after a relock boundary, and that relock has cut the first one.
+  // Two copies are in flight at most. Copies less than nine cycles apart need a relock at the later
+  // start, and relocks come at least 19 cycles apart, so the next copy finds the first one done.
   typedef struct packed {
     logic active;
     logic [STEP_W-1:0] step;  // cycles since P1
@@ -405,13 +405,17 @@ module vae_evb_ring
   logic [N_MODULES-1:0] mismatch_r;
   logic count_mismatch;
 
+  // The event word's terms are added last, because its tag compare settles after the module
+  // checks, which come from the captured rows.
   always_comb begin
-    corr   = RING_COUNT_W'(counted && event_sbe);
-    uncorr = RING_COUNT_W'(counted && event_dbe);
+    corr   = '0;
+    uncorr = '0;
     for (int unsigned m = 0; m < N_MODULES; m++) begin
       corr   = corr + RING_COUNT_W'(module_corr[m]);
       uncorr = uncorr + RING_COUNT_W'(module_uncorr[m]);
     end
+    corr   = corr + RING_COUNT_W'(counted && event_sbe && !bx_bad);
+    uncorr = uncorr + RING_COUNT_W'(counted && event_dbe);
   end
 
   vae_tmr_reg #(

@@ -9,14 +9,15 @@ module vae_evb_zs
     localparam int unsigned SUB_LEN_W = $clog2(SUB_WORDS + 1)
 ) (
     input  logic                                        i_clk,
-    input  logic                                        i_rst_n,      // assertions only
+    input  logic                                        i_rst_n,
     input  logic            [   STAGES-1:0]             i_load,       // stage valids
     input  logic                                        i_active,     // mode not off, not cut
     input  logic                                        i_raw,
     input  evb_thresholds_t                             i_threshold,
     input  evb_result_t                                 i_result,
     output logic            [SUB_WORDS-1:0][WORD_W-1:0] o_words,
-    output logic            [SUB_LEN_W-1:0]             o_length
+    output logic            [SUB_LEN_W-1:0]             o_length,
+    output logic                                        o_seu
 );
 
   localparam int unsigned DROP_W = $clog2(CELLS);
@@ -76,24 +77,38 @@ module vae_evb_zs
   logic [CELLS-1:0] compare_keep_r;
   evb_codes_t compare_codes_r;
   logic [CELLS-1:0][LOCAL_W-1:0] compare_local_r;
-  logic [GROUPS-1:0][GROUP_W-1:0] compare_group_r;
   logic [WORD_W-1:0] compare_header_r;
+  logic [GROUPS-1:0][GROUP_W-1:0] group_drops;
+  logic [GROUPS-1:0][GROUP_W-1:0] compare_group_r;
   logic compare_active_r;
   logic compare_data_r;
   logic compare_raw_r;
+  logic compare_seu;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) group_drops[g] = GROUP_W'(block[GROUP_LEVELS][g]);
+  end
 
   always_ff @(posedge i_clk) begin
     if (i_load[0]) begin
       compare_keep_r <= keep;
       for (int i = 0; i < CELLS; i++) compare_codes_r[i] <= keep[i] ? i_result.codes[i] : '0;
-      compare_local_r <= local_drops;
-      for (int g = 0; g < GROUPS; g++) compare_group_r[g] <= GROUP_W'(block[GROUP_LEVELS][g]);
+      compare_local_r  <= local_drops;
       compare_header_r <= header;
-      compare_active_r <= i_active;
-      compare_data_r <= has_data;
-      compare_raw_r <= i_raw;
     end
   end
+
+  // Tags and drop counts set the subpacket length, so they are triplicated.
+  vae_tmr_reg #(
+      .WIDTH(3 + GROUPS * GROUP_W)
+  ) u_compare_tags (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (i_load[0]),
+      .i_d       ({i_active, has_data, i_raw, group_drops}),
+      .o_q       ({compare_active_r, compare_data_r, compare_raw_r, compare_group_r}),
+      .o_mismatch(compare_seu)
+  );
 
   // COUNT
   logic [TOTAL_W-1:0] group_block[LEVELS][GROUPS];
@@ -130,19 +145,27 @@ module vae_evb_zs
   logic count_active_r;
   logic count_data_r;
   logic count_raw_r;
+  logic count_seu;
 
   always_ff @(posedge i_clk) begin
     if (i_load[1]) begin
-      count_keep_r <= compare_keep_r;
-      count_codes_r <= compare_codes_r;
-      count_shift_r <= shift;
-      count_kept_r <= KEPT_W'(CELLS - 32'(drops));
+      count_keep_r   <= compare_keep_r;
+      count_codes_r  <= compare_codes_r;
+      count_shift_r  <= shift;
       count_header_r <= compare_header_r;
-      count_active_r <= compare_active_r;
-      count_data_r <= compare_data_r;
-      count_raw_r <= compare_raw_r;
     end
   end
+
+  vae_tmr_reg #(
+      .WIDTH(3 + KEPT_W)
+  ) u_count_tags (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (i_load[1]),
+      .i_d       ({compare_active_r, compare_data_r, compare_raw_r, KEPT_W'(CELLS - 32'(drops))}),
+      .o_q       ({count_active_r, count_data_r, count_raw_r, count_kept_r}),
+      .o_mismatch(count_seu)
+  );
 
   // SQUEEZE
   // Step j moves each kept code down by 2^j cells when bit j of its shift is set. Between two kept
@@ -205,18 +228,27 @@ module vae_evb_zs
   logic [SUB_LEN_W-1:0] squeeze_length_r;
   logic squeeze_data_r;
   logic squeeze_raw_r;
+  logic squeeze_seu;
 
   always_ff @(posedge i_clk) begin
     if (i_load[2]) begin
-      squeeze_keep_r <= count_keep_r;
-      squeeze_codes_r <= early_codes;
-      squeeze_shift_r <= early_shifts;
+      squeeze_keep_r   <= count_keep_r;
+      squeeze_codes_r  <= early_codes;
+      squeeze_shift_r  <= early_shifts;
       squeeze_header_r <= count_header_r | (WORD_W'(kept) << SH_KEPT_LSB);
-      squeeze_length_r <= length;
-      squeeze_data_r <= count_data_r;
-      squeeze_raw_r <= count_raw_r;
     end
   end
+
+  vae_tmr_reg #(
+      .WIDTH(2 + SUB_LEN_W)
+  ) u_squeeze_tags (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (i_load[2]),
+      .i_d       ({count_data_r, count_raw_r, length}),
+      .o_q       ({squeeze_data_r, squeeze_raw_r, squeeze_length_r}),
+      .o_mismatch(squeeze_seu)
+  );
 
   // SUBPACKET WORDS
   evb_codes_t late_codes;
@@ -257,12 +289,24 @@ module vae_evb_zs
     end
   end
 
+  logic length_seu;
+
   always_ff @(posedge i_clk) begin
-    if (i_load[3]) begin
-      o_words  <= words;
-      o_length <= squeeze_length_r;
-    end
+    if (i_load[3]) o_words <= words;
   end
+
+  vae_tmr_reg #(
+      .WIDTH(SUB_LEN_W)
+  ) u_length (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (i_load[3]),
+      .i_d       (squeeze_length_r),
+      .o_q       (o_length),
+      .o_mismatch(length_seu)
+  );
+
+  assign o_seu = compare_seu | count_seu | squeeze_seu | length_seu;
 
   // ASSERTIONS
   logic [CELLS-1:0] shift_steps;

@@ -12,7 +12,7 @@ OFF, RAW, ZS = 0, 1, 2
 NO_FRAME = 1
 WORD_MASK = 0xFFFFFFFF
 
-# spacing of copy starts after a copy that is not cut, and the results latency
+# spacing of copy starts after a copy that reads the ring, and the results latency
 COPY_SPACING = 9
 T_RESULT = 10
 T_STORE_WRITE = 18
@@ -154,8 +154,13 @@ def random_event(rng, start, cut=False, before=False, modes=None, flags=None, fu
                  rng.randrange(1 << 24), rng.randrange(256), rng.randrange(32), modules)
 
 
-def next_start(rng, event, low=None, high=None):
-    least = 1 if event.cut else COPY_SPACING
+def next_start(rng, events, low=None, high=None):
+    """Cut and before-start copies may be followed 1 to 8 cycles later, as after a relock. The
+    next start takes the settings slot of the copy two back, which must have its results first."""
+    event = events[-1]
+    least = 1 if event.cut or event.before else COPY_SPACING
+    if len(events) > 1 and not events[-2].cut:
+        least = max(least, events[-2].start + T_RESULT - event.start)
     low = least if low is None else max(low, least)
     high = max(low, high if high is not None else low + 12)
     return event.start + rng.randint(low, high)
@@ -170,7 +175,7 @@ def generate(case, seed):
             roll = rng.random()
             event = random_event(rng, start, cut=roll < 0.25, before=0.25 <= roll < 0.35)
             events.append(event)
-            start = next_start(rng, event)
+            start = next_start(rng, events)
     elif case == "full":
         # back to back every crossing, largest packets and every all-kept shape
         for i in range(200):
@@ -189,7 +194,7 @@ def generate(case, seed):
             else:
                 event = random_event(rng, start, before=roll > 0.9)
             events.append(event)
-            start = next_start(rng, event, high=8 if event.cut else 12)
+            start = next_start(rng, events, high=8 if event.cut or event.before else 12)
     elif case == "modes":
         # every mode combination, each with cell data, without, and before the start
         for combo in range(27):
@@ -198,7 +203,19 @@ def generate(case, seed):
                 flags = [0] * MAX_MODULES if variant < 2 else None
                 event = random_event(rng, start, modes=modes, flags=flags, before=variant == 3)
                 events.append(event)
-                start = next_start(rng, event, high=COPY_SPACING)
+                start = next_start(rng, events, high=COPY_SPACING)
+    elif case == "close":
+        # a copy before the start followed 1 to 8 cycles later by another, for example an L1A of
+        # crossing 5 with latency 100 and one sampled at the boundary of crossing 6 when a relock
+        # lands four cycles into crossing 6
+        for i in range(240):
+            events.append(random_event(rng, start, before=True))
+            kind = (i // 8) % 5
+            modes = [rng.choice([RAW, ZS]) for _ in range(MAX_MODULES)] if kind == 3 else None
+            flags = [0] * MAX_MODULES if kind >= 3 else None
+            events.append(random_event(rng, start + 1 + i % 8, cut=kind == 1, before=kind == 2,
+                                       modes=modes, flags=flags, full=kind == 3))
+            start = next_start(rng, events, low=COPY_SPACING)
     else:
         raise SystemExit(f"unknown case {case}")
     return events

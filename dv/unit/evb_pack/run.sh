@@ -4,6 +4,7 @@ set -euo pipefail
 
 HERE="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 RTL="$(cd "${HERE}/../../../rtl" && pwd)"
+TB="$(cd "${HERE}/../../tb" && pwd)"
 BUILD="${BUILD:-${TMPDIR:-/tmp}/vae_unit_evb_pack}"
 PYTHON="${PYTHON:-python3}"
 
@@ -15,6 +16,8 @@ SOURCES=(
   "${RTL}/evb/vae_evb_zs.sv"
   "${RTL}/evb/vae_evb_crc.sv"
   "${RTL}/evb/vae_evb_pack.sv"
+  "${TB}/vae_tb_pkg.sv"
+  "${TB}/vae_tb_upset.sv"
   "${HERE}/tb_evb_pack.sv"
 )
 
@@ -64,10 +67,15 @@ run_case 3 full 1 0
 run_case 3 cut 1 0
 run_case 3 cut 2 0
 run_case 3 modes 1 0
+run_case 3 close 1 0
 run_case 3 random 3 8
+run_case 3 full 2 2
+run_case 3 close 2 4
 run_case 1 random 4 0
 run_case 1 modes 2 0
 run_case 1 cut 3 0
+run_case 1 close 3 0
+run_case 1 random 5 6
 
 echo "evb_pack: ${passed} passed, ${failed} failed"
 [ "${failed}" -eq 0 ]

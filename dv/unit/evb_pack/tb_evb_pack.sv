@@ -12,7 +12,6 @@ module tb_evb_pack
   localparam int unsigned MAX_WRITES = 8192;
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned DRAIN_CYCLES = T_STORE_WRITE + STORE_ROWS + 4;
-  localparam int unsigned TARGETS = 10;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -203,30 +202,55 @@ module tb_evb_pack
   endtask
 
   // UPSETS
-  event upset_request;
-  int upset_target;
-  int upset_copy;
-  int upset_bit;
-  int flips;
+  // A hook is bound into every vae_tmr_reg. Half of the upsets go to the registers that set a
+  // packet's length or layout, which must be triplicated to carry a hook at all.
+  int hook_hits[$];  // three bits a hook, one per copy
+  int tag_hooks[$];
 
-`define TB_FLIP(TARGET, PATH) \
-  always @(upset_request) begin \
-    if (upset_target == (TARGET)) begin \
-      PATH.copy_r[upset_copy][upset_bit % $bits(PATH.copy_r[0])] ^= 1'b1; \
-      flips++; \
-    end \
-  end
+  function automatic string hook_of(input string path);
+    return {"tb_evb_pack.u_dut.", path, ".u_tb_upset"};
+  endfunction
 
-  `TB_FLIP(0, u_dut.u_pointer)
-  `TB_FLIP(1, u_dut.g_slot[0].u_mode)
-  `TB_FLIP(2, u_dut.g_slot[1].u_mode)
-  `TB_FLIP(3, u_dut.g_slot[0].u_threshold)
-  `TB_FLIP(4, u_dut.g_slot[1].u_threshold)
-  `TB_FLIP(5, u_dut.u_stage)
-  `TB_FLIP(6, u_dut.u_length)
-  `TB_FLIP(7, u_dut.u_crc.u_fetch)
-  `TB_FLIP(8, u_dut.u_crc.u_write)
-  `TB_FLIP(9, u_dut.u_crc.u_output)
+  function automatic int find_hook(input string path, input bit tag);
+    for (int unsigned h = 0; h < vae_tb_pkg::upset_count; h++) begin
+      if (vae_tb_pkg::upset_name[h] == hook_of(path)) begin
+        if (tag) tag_hooks.push_back(int'(h));
+        return 0;
+      end
+    end
+    $display("no triplicated register %s", path);
+    return 1;
+  endfunction
+
+  task automatic find_hooks(output int missing);
+    string general[$];
+    string tags[$];
+    general = '{"u_pointer", "g_slot[0].u_mode", "g_slot[1].u_mode", "g_slot[0].u_threshold",
+                "g_slot[1].u_threshold", "u_stage", "u_crc.u_fetch", "u_crc.u_write",
+                "u_crc.u_output"};
+    tags = '{"u_length"};
+    for (int m = 0; m < N_MODULES; m++) begin
+      tags.push_back($sformatf("g_module[%0d].g_zs.u_zs.u_compare_tags", m));
+      tags.push_back($sformatf("g_module[%0d].g_zs.u_zs.u_count_tags", m));
+      tags.push_back($sformatf("g_module[%0d].g_zs.u_zs.u_squeeze_tags", m));
+      tags.push_back($sformatf("g_module[%0d].g_zs.u_zs.u_length", m));
+    end
+    missing = 0;
+    foreach (general[r]) missing += find_hook(general[r], 0);
+    foreach (tags[r]) missing += find_hook(tags[r], 1);
+    for (int unsigned h = 0; h < vae_tb_pkg::upset_count; h++) hook_hits.push_back(0);
+  endtask
+
+  task automatic upset();
+    int unsigned h;
+    if ($urandom_range(1) == 0) h = $urandom_range(vae_tb_pkg::upset_count - 1);
+    else h = tag_hooks[$urandom_range(tag_hooks.size() - 1)];
+    vae_tb_pkg::upset_target = int'(h);
+    vae_tb_pkg::upset_copy = $urandom_range(2);
+    vae_tb_pkg::upset_bit = $urandom_range(vae_tb_pkg::upset_width[h] - 1);
+    vae_tb_pkg::upset_request++;
+    hook_hits[h] |= 1 << vae_tb_pkg::upset_copy;
+  endtask
 
   // CHECKS
   int errors;
@@ -281,6 +305,7 @@ module tb_evb_pack
     int last_cycle;
     int start_index;
     int result_index;
+    int missing;
 
     if (!$value$plusargs("stim=%s", stim_path)) $fatal(1, "no +stim");
     if (!$value$plusargs("expect=%s", expect_path)) $fatal(1, "no +expect");
@@ -288,7 +313,6 @@ module tb_evb_pack
     load_stimulus(stim_path);
     load_expected(expect_path);
     errors = 0;
-    flips = 0;
     next_write = 0;
     upsets_seen = 0;
 
@@ -304,6 +328,10 @@ module tb_evb_pack
       copy_start = 1'($urandom);
       result_valid = 1'($urandom);
     end
+
+    // the bound hooks have registered by now
+    find_hooks(missing);
+    errors += missing;
 
     last_cycle = (events > 0) ? event_start[events-1] + DRAIN_CYCLES : 0;
     start_index = 0;
@@ -321,15 +349,14 @@ module tb_evb_pack
         drive_result(result_index);
         result_index++;
       end
-      if (upset_rate > 0 && $urandom_range(upset_rate - 1) == 0) begin
-        upset_target = int'($urandom_range(TARGETS - 1));
-        upset_copy = int'($urandom_range(2));
-        upset_bit = int'($urandom_range(1 << 20));
-        ->upset_request;
+      if (upset_rate > 0 && missing == 0 && $urandom_range(upset_rate - 1) == 0) begin
+        upset();
         #0.1;
         if (!seu) begin
           errors++;
-          if (errors < 10) $display("cycle %0d: upset in target %0d not flagged", cycle, upset_target);
+          if (errors < 10)
+            $display("cycle %0d: upset in %s not flagged", cycle,
+                     vae_tb_pkg::upset_name[vae_tb_pkg::upset_target]);
         end
         upsets_seen++;
       end
@@ -338,6 +365,18 @@ module tb_evb_pack
     if (next_write != writes) begin
       errors++;
       $display("%0d of %0d row writes seen", next_write, writes);
+    end
+    if (upset_rate > 0) begin
+      if (int'(vae_tb_pkg::upset_done) != upsets_seen) begin
+        errors++;
+        $display("hooks applied %0d of %0d upsets", vae_tb_pkg::upset_done, upsets_seen);
+      end
+      foreach (hook_hits[h]) begin
+        if (hook_hits[h] != 7) begin
+          errors++;
+          $display("upset hook %s missed copies %b", vae_tb_pkg::upset_name[h], 3'(~hook_hits[h]));
+        end
+      end
     end
     $display("%0d events, %0d row writes, %0d upsets", events, writes, upsets_seen);
     if (errors == 0) $display("PASS");

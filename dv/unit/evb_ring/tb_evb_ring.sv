@@ -12,6 +12,7 @@ module tb_evb_ring;
   localparam int unsigned RING_GROUP = N_MODULES;
   localparam int unsigned TIMER_GROUP = N_MODULES + 1;
   localparam int unsigned GROUPS = N_MODULES + 2;
+  localparam int unsigned CLOSE_CROSSING = 20;  // before-start copy of the close pair
 
   // DESIGN
   logic clk;
@@ -140,6 +141,9 @@ module tb_evb_ring;
   int count_mismatch = 0;
   int count_data = 0;
   int count_cut_writes = 0;
+  int count_tag_sbe = 0;
+  int count_tag_dbe = 0;
+  int close_pairs = 0;
   int relocks = 0;
   int frames_stored = 0;
   int upsets = 0;
@@ -231,6 +235,8 @@ module tb_evb_ring;
   int wrong_phase;
   int relock_plan_phase = 0;
   int relock_plan_left = 0;
+  bit close_pending = 0;
+  int close_runs = 0;
 
   function automatic crossing_t t_crossing();
     return CROSS_W'(t_abs);
@@ -448,6 +454,8 @@ module tb_evb_ring;
   } copy_model_t;
 
   copy_model_t copies[$];
+  int forced_latency = -1;
+  int bad_tags = 0;
 
   // flips bits of one word, or rewrites it with a valid codeword of other data
   task automatic inject(input int unsigned j, input int unsigned a, input bit tag_word);
@@ -473,6 +481,22 @@ module tb_evb_ring;
     poke(j, a, word);
   endtask
 
+  // word 11 of row X with a wrong tag, then one or two flipped bits below the tag field
+  task automatic inject_bad_tag(input int unsigned a, input int flipped);
+    logic [CODEWORD_W-1:0] word;
+    logic [WORD_W-1:0] data;
+    int first;
+    int second;
+    void'(decode(shadow[2][a], data));
+    data[31:25] = data[31:25] ^ 7'(1 + $urandom_range(126));
+    word = encode(data);
+    first = $urandom_range(24);
+    second = (first + 1 + $urandom_range(23)) % 25;
+    word[first] = ~word[first];
+    if (flipped == 2) word[second] = ~word[second];
+    poke(2, a, word);
+  endtask
+
   task automatic start_copy();
     copy_model_t c;
     int c_abs;
@@ -480,6 +504,7 @@ module tb_evb_ring;
     c_abs = t_abs - 1;
     latency = $urandom_range(9) == 0 ? $urandom_range(L1_LAT_MAX, L1_LAT_MIN) :
         $urandom_range(max_latency, L1_LAT_MIN);
+    if (forced_latency >= 0) latency = forced_latency;
     c.start = cycle;
     c.copy.event_number = EVENT_W'({$urandom});
     c.copy.miss = MISS_W'($urandom);
@@ -493,6 +518,12 @@ module tb_evb_ring;
     c.ready = 0;
     copy = c.copy;
     copy_start = 1'b1;
+    if (copies.size() != 0 && copies[$].copy.before_start && cycle - copies[$].start < PHASES)
+      close_pairs++;
+    if (!c.copy.before_start && $urandom_range(11) == 0) begin
+      bad_tags++;
+      inject_bad_tag(4 * (32'(c.copy.x) % RING_ROWS) + 3, 1 + bad_tags % 2);
+    end
     if (!c.copy.before_start) begin
       int flips;
       flips = $urandom_range(3) == 0 ? $urandom_range(3, 1) : 0;
@@ -536,12 +567,17 @@ module tb_evb_ring;
       return;
     end
 
+    // A tag mismatch counts nothing, and a double-bit error counts whatever the tag bits hold.
     status = decode(shadow[2][4*(32'(x)%RING_ROWS)+3], data);
     c.bx_bad = status == 2 || data[31:25] != x[15:9];
     c.event_bx = c.bx_bad ? '0 : data[11:0];
-    c.corr += status == 1;
+    c.corr += status == 1 && !c.bx_bad;
     c.uncorr += status == 2;
     if (c.bx_bad) count_bad_bx++;
+    if (shadow[2][4*(32'(x)%RING_ROWS)+3][31:25] != x[15:9]) begin
+      if (status == 1 && data[31:25] != x[15:9]) count_tag_sbe++;
+      if (status == 2) count_tag_dbe++;
+    end
 
     for (int m = 0; m < N_MODULES; m++) begin
       logic [WORD_W-1:0] words[RING_MOD_WORDS];
@@ -721,6 +757,7 @@ module tb_evb_ring;
     t_flush = 0;
     wrong_count = 0;
     relock_plan_left = 0;
+    close_pending = 0;
     copies.delete();
     for (int m = 0; m < N_MODULES; m++) begin
       a_locked[m] = 0;
@@ -783,7 +820,14 @@ module tb_evb_ring;
       end else if (rst_n) begin
         int next_phase;
         next_phase = (t_phase + 1) % PHASES;
-        if (relock_plan_left == 0 && next_phase == 0 && $urandom_range(59) == 0) begin
+        // A relock lands inside crossing CLOSE_CROSSING, so the copy at its boundary is followed
+        // a few cycles later by a copy at the relock boundary.
+        if (next_phase == 0 && t_abs + 3 == CLOSE_CROSSING) begin
+          relock_plan_phase = close_runs == 0 ? 4 : $urandom_range(PHASES - 1, 1);
+          relock_plan_left = 3;
+          close_pending = 1;
+          close_runs++;
+        end else if (relock_plan_left == 0 && next_phase == 0 && $urandom_range(59) == 0) begin
           relock_plan_phase = $urandom_range(PHASES - 1, 1);
           relock_plan_left  = 3;
         end
@@ -841,8 +885,20 @@ module tb_evb_ring;
             copies[k].cut = 1;
         end
       end
-      if (rst_n && t_run && t_phase == 0 && t_abs >= 1 && $urandom_range(99) < copy_percent)
+      // the close pair: before the start, then reading the ring from the relock boundary on
+      if (rst_n && t_run && t_phase == 0 && close_pending && t_abs == CLOSE_CROSSING && !t_flush)
+      begin
+        forced_latency = $urandom_range(L1_LAT_MAX, CLOSE_CROSSING);
         start_copy();
+      end else if (rst_n && t_run && t_phase == 0 && close_pending && t_flush) begin
+        forced_latency = $urandom_range(CLOSE_CROSSING, L1_LAT_MIN);
+        start_copy();
+        close_pending = 0;
+      end else if (rst_n && t_run && t_phase == 0 && t_abs >= 1
+          && $urandom_range(99) < copy_percent) begin
+        start_copy();
+      end
+      forced_latency = -1;
 
       // ALIGNERS
       for (int m = 0; m < N_MODULES; m++) begin
@@ -922,6 +978,10 @@ module tb_evb_ring;
     $display("%0d upsets over %0d hooks, %0d CRC errors, %0d lock losses", upsets,
              hook_group.size(), crc_errors, lock_losses);
     $display("%0d relocks, %0d cut row writes, %0d errors", relocks, count_cut_writes, errors);
+    $display("bad event tags with one flip %0d, with two %0d, close pairs after a before-start copy %0d",
+             count_tag_sbe, count_tag_dbe, close_pairs);
+    if (count_tag_sbe == 0 || count_tag_dbe == 0 || close_pairs == 0)
+      fail("a directed case did not happen");
     if (errors != 0 || copies_checked == 0 || count_data == 0) $fatal(1, "FAIL");
     $display("PASS");
     $finish;
