@@ -307,19 +307,20 @@ Each figure was measured by the make target in its row on the default build (N_M
 | hold slack at BC, before clock-tree synthesis | >= 0 | -20.9 ps on 320 endpoints, all of them data pins of the store macros (`target:evb-synth-hold`) | `make synth BLOCK=evb` |
 | layout of the whole block with its macros at 360 MHz | pass | not run (`target:evb-layout`) | `make pnr` |
 
-`make synth BLOCK=evb` was run once on commit 6cbeb45 (13 min for the target, 1.0 GB peak): 172,400 cells, 32,041 flops, 19 macros and 89,562 um2, of which the macros take most, with 159 of 159 triplicated registers keeping their three copies.
+`make synth BLOCK=evb` was last run on commit 188cb60 (19 min for the target beside a layout and a CI run, 1.0 GB peak): 168,212 cells, 31,587 flops, 19 macros and 89,055 um2, of which the macros take most, with 171 of 171 triplicated registers keeping their three copies.
+A first run on commit 6cbeb45, before the copy's framing tags were triplicated, gave 172,400 cells and the same worst slacks.
 
 | unit | cells | area (um2) | flops | macros | triplicated flops | worst setup slack at WC (ps) | worst hold slack at BC (ps) |
 |---|---|---|---|---|---|---|---|
-| u_timer | 818 | 127.3 | 168 | 0 | 168 | +1587.7 | +56.0 |
+| u_timer | 818 | 127.3 | 168 | 0 | 168 | +1560.0 | +56.0 |
 | u_input | 11,197 | 1,978.2 | 3,234 | 0 | 270 | +649.6 | +30.8 |
-| u_ring | 14,676 | 32,224.7 | 2,163 | 9 | 603 | +1298.6 | +19.1 |
-| u_trigger | 4,552 | 725.1 | 1,068 | 0 | 1,068 | +1429.7 | +27.8 |
-| u_pack | 93,901 | 13,930.2 | 16,562 | 0 | 6,372 | +1712.0 | +29.1 |
-| u_store | 5,433 | 34,279.0 | 391 | 10 | 0 | +1575.2 | -20.9 |
-| u_readout | 8,618 | 1,044.1 | 863 | 0 | 159 | +1426.4 | +31.0 |
-| u_cfg | 33,189 | 5,250.1 | 7,586 | 0 | 7,554 | +999.2 | +32.5 |
-| top level | 16 | 3.4 | 6 | 0 | 6 | +898.8 | +27.8 |
+| u_ring | 12,877 | 31,948.4 | 1,810 | 9 | 603 | +1365.2 | +18.3 |
+| u_trigger | 4,568 | 726.2 | 1,068 | 0 | 1,068 | +1417.3 | +27.8 |
+| u_pack | 93,370 | 13,983.1 | 16,852 | 0 | 6,798 | +1688.9 | +29.1 |
+| u_store | 2,998 | 33,944.0 | 0 | 10 | 0 | +1513.3 | -20.9 |
+| u_readout | 9,119 | 1,102.4 | 863 | 0 | 159 | +1492.6 | +31.0 |
+| u_cfg | 33,249 | 5,241.6 | 7,586 | 0 | 7,554 | +1113.7 | +32.4 |
+| top level | 16 | 3.4 | 6 | 0 | 6 | +897.7 | +27.8 |
 
 ## Known issues
 
