@@ -192,3 +192,41 @@ The review showed the faults below, and each fix is in the specification of the 
      - medium
      - Every descriptor has a copied bit that the readout waits for. A copy cut by a relock gives a header-only packet with the relock flag, and the row tag is written last, so a cut row fails its check.
      - ``evb:relock_cuts``, ``unit:evb_ring``, ``unit:evb_pack``, ``formal:evb_stream``
+
+A code review of the event buffer's RTL, with its specification at hand, added the EC-rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - EC-1
+     - Word 11 of row X keeps an old tag after a relock cut its write, and one bit of it is upset. The BX is bad and the packet is right, but the single-bit error counts on ``RING_CORR``.
+     - medium
+     - A word 11 without a double-bit error whose tag mismatches counts nothing, as the specification now says plainly.
+     - ``unit:evb_ring``
+   * - EC-2
+     - An L1A before the start, a second L1A at the next boundary and a relock four cycles later start two copies four cycles apart. The packets are right, but an assertion of the copy, which took copies less than nine cycles apart to be cut, stops the simulation.
+     - low
+     - The assertion exempts a copy before the start, which is never cut and writes one row, and the comments no longer state the false premise.
+     - ``unit:evb_pack``, ``unit:evb_ring``
+   * - EC-3
+     - One upset in a single-copy length or mode tag of the copy's pipeline gives a packet of the wrong length with a valid CRC, and no SEU is counted.
+     - medium
+     - Every tag and length that sets a packet's framing or its descriptor's length is triplicated.
+     - ``unit:evb_pack``
+   * - EC-4
+     - In the macro build, one upset of the RAM wrapper's unreset read flag makes it return an older word with valid ECC.
+     - medium
+     - The wrapper passes the macro's output through, and the simulation model turns its output to random data in every cycle that follows no read, so a caller that used a word late would fail.
+     - ``unit:evb_ring``, ``unit:evb_readout``, every evb case
+   * - EC-5
+     - An upset in a module's capture flags counted on that module's SEU counter, while the specification put only the aligner and the settings in the module's group.
+     - low
+     - The specification puts a module's capture and write flags in its group.
+     - ``unit:evb_ring``
+
