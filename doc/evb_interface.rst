@@ -100,6 +100,7 @@ From the second cycle with ``i_rst_n`` low, ``o_ro_valid``, ``o_ro_last``, ``o_b
 Link words, strobes, BCRs and L1As are ignored in every cycle with ``i_rst_n`` low.
 Every register, setting, counter, descriptor and the event counter return to their reset values, and every stored packet is discarded.
 The RAM contents are not cleared.
+A ring row written before the reset never passes the row checks of a later copy: a row not written since the start is stale, and a row whose write a relock cut carries the cut mark (see Latency ring).
 A packet cut by reset is not resumed, so a receiver finds the next packet by its header marker.
 An APB access, a link word, a strobe or an L1A in the first cycle with ``i_rst_n`` high is taken as in the concentrator, and the timer is stopped until the first strobe.
 
@@ -130,7 +131,7 @@ Each module has 12 ring words per row, word w in sub-row w div 3 of the module's
    * - 10
      - [31:16] C[15:0], [15:4] frame BX, [3] frame present, [2] locked, [1:0] 0
    * - 11
-     - [31:25] tag, bits 15:9 of the arrival crossing a, [24:12] 0, [11:0] BX of crossing a
+     - [31:25] tag, bits 15:9 of the arrival crossing a, [24] cut mark, [23:12] 0, [11:0] BX of crossing a
 
 C is the 336-bit vector of the 48 codes with cell 0 in bits 335:329, as in the link frame.
 Frame present is set when a good frame of arrival crossing a was stored, and C and the frame BX are then that frame's; otherwise they are zero.
@@ -139,7 +140,11 @@ The BX of crossing a is the timer's BX of that crossing.
 
 Row a is written in crossing a + 1.
 With P the boundary of crossing a + 1, sub-row k of every module is written in cycle P + k (k = 0 to 3), so the tag is written last.
-A relock boundary F with P < F <= P + 3 cuts the write, so the sub-rows from cycle F on keep their old contents, the old tag included.
+A relock boundary F with P < F <= P + 3 cuts the write, so the sub-rows from cycle F on are not written and keep their old contents.
+In cycle F + 4 the ring then writes word 11 of row a for every module with the cut mark: tag a[15:9], bit 24 set and bits 23:0 zero.
+A cut row therefore fails its tag check whatever the row held before, also when it was written before a reset with the same crossing number.
+The cut mark takes a port cycle of every module's macro 2, so a relock boundary that cuts a row write also cuts the copy that starts there (see Ring reads).
+The row writes of the new crossing start in cycle F as at any boundary.
 No row is written before the timer starts.
 
 Trigger
@@ -175,6 +180,7 @@ Ring reads
 For an event that is not before the start, module m reads its 12 words of row a_m = X - 1 - d_m (modulo 65536), sub-row k in cycle P1 + 4 + k.
 Word 11 of module 0 in row X is read in cycle P1 + 8 and gives the event BX.
 A relock boundary F with P1 < F <= P1 + 8 cuts the copy.
+A relock boundary F = P1 cuts the copy as well when F cuts a row write (see Latency ring), so the copy of an L1A sampled in a crossing of at most 3 cycles that a relock ends is cut.
 A cut copy gives a header-only packet with the relock flag (see Packet), and its reads count nothing.
 An event before the start reads no RAM and is never cut.
 
@@ -184,11 +190,11 @@ A single-bit error is corrected, and a double-bit error is flagged.
 Event BX
 ~~~~~~~~
 
-The event BX is bad when word 11 of module 0 in row X has a double-bit error or its tag is not X[15:9].
+The event BX is bad when word 11 of module 0 in row X has a double-bit error, its tag is not X[15:9] or its cut mark is set.
 The event BX is then 0 and the event header's BX-bad flag is set.
 Otherwise the event BX is bits 11:0 of that word.
 A double-bit error there counts one on ``RING_UNCORR``, and a single-bit error one on ``RING_CORR``.
-A word without a double-bit error whose tag mismatches counts nothing, so its single-bit error is not counted either.
+A word without a double-bit error whose tag mismatches or whose cut mark is set counts nothing, so its single-bit error is not counted either.
 
 Module checks
 ~~~~~~~~~~~~~
@@ -198,7 +204,7 @@ Every module whose mode is not off gets a subpacket with these flags, checked in
 1. Event before the start: no frame.
 2. S < c - a_m in crossing c (row not written since the start): no frame and stale.
 3. Word 11 has a double-bit error: double-bit error. It counts one on ``RING_UNCORR``.
-4. The tag in word 11 is not a_m[15:9]: no frame and stale.
+4. The tag in word 11 is not a_m[15:9], or its cut mark is set: no frame and stale.
 5. Otherwise the row is good. Any double-bit error in words 0 to 10 gives the double-bit error flag and counts one on ``RING_UNCORR``. Else any single-bit error in words 0 to 11 counts one on ``RING_CORR``.
 6. For a good row without a double-bit error: frame present clear gives no frame, and locked clear gives unlocked. A frame present whose frame BX differs from the event BX gives BX mismatch.
 7. When the event BX is bad, BX mismatch is set as well, in every case above except 1.
@@ -442,9 +448,9 @@ Requests that meet
    * - store write and readout read
      - the write takes the cycle and the read waits
    * - relock and a ring row write
-     - the sub-rows from the relock boundary on are not written, so the row fails its tag check
+     - the sub-rows from the relock boundary on are not written, and the cut mark written in cycle F + 4 makes the row fail its tag check
    * - relock and a copy's ring reads
-     - the event is sent as a header-only packet with the relock flag
+     - the event is sent as a header-only packet with the relock flag, also for a copy starting at a relock boundary that cuts a row write
    * - settings change and a copy
      - the copy keeps the settings of its crossing c + 1 to its end
    * - apply and a shadow write
