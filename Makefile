@@ -129,11 +129,13 @@ synth:
 	$(PYTHON) syn/report.py $(SYNTH_DIR) $(SYNTH_TOP) "$(SYNTH_UNITS)"
 
 # GATE-LEVEL CHECKS
-# They read the netlist that make synth left, or the one given as GATE_NETLIST.
-GATE_NETLIST ?= $(BUILD)/synth/results/asap7/vae_top/base/1_2_yosys.v
+# They read the netlist that make synth left, or the one given as GATE_NETLIST. BLOCK=evb checks
+# the event buffer's netlist.
+GATE_NETLIST ?= $(SYNTH_DIR)/results/asap7/$(SYNTH_TOP)/base/1_2_yosys.v
 
 gate:
-	$(PYTHON) dv/gate/run_gate.py --netlist $(GATE_NETLIST) --build $(BUILD)/gate
+	$(PYTHON) dv/gate/run_gate.py --block $(or $(BLOCK),vae) --netlist $(GATE_NETLIST) \
+	  --build $(BUILD)/gate$(if $(BLOCK),_$(BLOCK))
 
 # One unit at a time, e.g. make pnr UNIT=select. UNIT=gate runs the gate-level checks of the
 # make synth netlist, which belong to the layout sign-off as well.

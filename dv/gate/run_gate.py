@@ -18,8 +18,6 @@ sys.path.insert(0, str(ROOT / "dv"))
 from known import summarize  # noqa: E402
 
 GATE = ROOT / "dv" / "gate"
-GENERATOR = ROOT / "dv" / "model" / "gen_case.py"
-DEFAULT_NETLIST = ROOT / "build" / "synth" / "results" / "asap7" / "vae_top" / "base" / "1_2_yosys.v"
 
 CELL_FILES = [
     "asap7sc7p5t_AO_RVT_TT_201020.v",
@@ -30,8 +28,44 @@ CELL_FILES = [
     "empty.v",
 ]
 
-# The case testbench has no bind files, so no case may inject upsets or weight flips.
-BIND_COMMANDS = ("U", "V")
+# BLOCKS
+# The case testbenches have no bind files, so no case may inject upsets, weight flips or RAM
+# faults, nor fill the RAMs from a seed. The event buffer's netlist does not show EVENTS at its
+# ports, and make synth builds it with the default of 32. Its case runs only with the flops
+# started at 0 or 1. It has the timer whose BX bit stays X in a run from X (gate:case_topn_x),
+# and that BX goes into every packet header.
+BLOCKS = {
+    "vae": {
+        "top": "vae_top",
+        "netlist_top": "vae_gate_netlist",
+        "generator": ROOT / "dv" / "model" / "gen_case.py",
+        "case": "topn",
+        "bind_commands": ("U", "V"),
+        "shell": GATE / "vae_gate_top.sv",
+        "models": [],
+        "reset_tb": "vae_gate_reset_tb",
+        "case_tb": "vae_gate_case_tb",
+        "prefix": "gate:",
+        "x_case": True,
+        "build": "gate",
+    },
+    "evb": {
+        "top": "vae_evb_top",
+        "netlist_top": "vae_gate_evb_netlist",
+        "generator": ROOT / "dv" / "model" / "gen_evb_case.py",
+        "case": "l1a_flood",
+        "bind_commands": ("U", "V", "M"),
+        "shell": GATE / "vae_gate_evb_top.sv",
+        "models": [GATE / "vae_gate_ram.sv"],
+        "reset_tb": "vae_gate_evb_reset_tb",
+        "case_tb": "vae_gate_evb_case_tb",
+        "prefix": "gate:evb_",
+        "x_case": False,
+        "build": "gate_evb",
+        "events": 32,
+    },
+}
+BLOCK = BLOCKS["vae"]
 
 PORT = re.compile(r"\b(input|output)\s+(?:wire\s+)?(?:\[(\d+):0\]\s+)?(\w+)\s*;")
 
@@ -96,12 +130,12 @@ def timed(command):
 # NETLIST
 def prepare_netlist(netlist, build, seed):
     """Copy the netlist twice with its top renamed, once with every flop swapped for a wrapper
-    with a start value drawn from the seed; read N_MODULES and N_LANES from its ports."""
+    with a start value drawn from the seed; read the parameters from its ports."""
     if not netlist.is_file():
         raise GateError(f"netlist {netlist} not found")
     copy = build / "netlist.v"
     powerup = build / "netlist_powerup.v"
-    header = re.compile(r"^module vae_top\s*\(")
+    header = re.compile(rf"^module {BLOCK['top']}\s*\(")
     draw = random.Random(seed)
     renamed = 0
     flops = 0
@@ -111,7 +145,7 @@ def prepare_netlist(netlist, build, seed):
     with open(netlist) as source, open(copy, "w") as target, open(powerup, "w") as started:
         for line in source:
             if header.match(line):
-                line = header.sub("module vae_gate_netlist(", line)
+                line = header.sub(f"module {BLOCK['netlist_top']}(", line)
                 renamed += 1
                 in_top = True
             elif in_top:
@@ -129,25 +163,29 @@ def prepare_netlist(netlist, build, seed):
                 other.add(cell.group(1))
             started.write(line)
     if renamed != 1:
-        raise GateError(f"netlist {netlist} has {renamed} modules named vae_top, expected 1")
-    for port in ("i_mod_valid", "o_lane_data"):
+        raise GateError(f"netlist {netlist} has {renamed} modules named {BLOCK['top']}, expected 1")
+    second = "o_ro_data" if "events" in BLOCK else "o_lane_data"
+    for port in ("i_mod_valid", second):
         if port not in widths:
             raise GateError(f"netlist top has no port {port}")
-    if widths["o_lane_data"] % 32:
-        raise GateError(f"o_lane_data is {widths['o_lane_data']} bits wide, not a multiple of 32")
+    if widths[second] % 32:
+        raise GateError(f"{second} is {widths[second]} bits wide, not a multiple of 32")
+    if "events" in BLOCK:
+        parameters = {"N_MODULES": widths["i_mod_valid"], "EVENTS": BLOCK["events"]}
+    else:
+        parameters = {"N_MODULES": widths["i_mod_valid"], "N_LANES": widths["o_lane_data"] // 32}
     return {"copy": copy, "powerup": powerup if not other else None, "flops": flops,
-            "other": sorted(other), "modules": widths["i_mod_valid"],
-            "lanes": widths["o_lane_data"] // 32}
+            "other": sorted(other), "parameters": parameters}
 
 
 # ICARUS BUILD
-def icarus_build(top, sources, modules, lanes, out, timeout):
+def icarus_build(top, sources, parameters, out, timeout):
     """Build one testbench around the netlist; return (vvp file, figures) or raise GateError."""
     out.mkdir(parents=True, exist_ok=True)
     need_tool("vvp")
-    command = [need_tool("iverilog"), "-g2012", "-o", out / f"{top}.vvp", "-s", top,
-               f"-P{top}.N_MODULES={modules}", f"-P{top}.N_LANES={lanes}"]
-    command += cell_models() + sources + [GATE / "vae_gate_top.sv", GATE / f"{top}.sv"]
+    command = [need_tool("iverilog"), "-g2012", "-o", out / f"{top}.vvp", "-s", top]
+    command += [f"-P{top}.{name}={value}" for name, value in parameters.items()]
+    command += cell_models() + BLOCK["models"] + sources + [BLOCK["shell"], GATE / f"{top}.sv"]
     with SLOTS:
         code, seconds = run(timed(command), out / "build.log", out, timeout)
     if code != 0:
@@ -167,14 +205,14 @@ def simulate(test_id, command, log, timeout, figures):
 # RESET FROM X
 def reset_jobs(netlist, build, seed, timeout):
     """Build the reset testbench; return the runs to start, or the failed results."""
-    ids = ("gate:reset_held", "gate:reset_random")
+    ids = (f"{BLOCK['prefix']}reset_held", f"{BLOCK['prefix']}reset_random")
     out = build / "reset"
     try:
-        vvp, figures = icarus_build("vae_gate_reset_tb", [netlist["copy"]], netlist["modules"],
-                                    netlist["lanes"], out, timeout)
+        vvp, figures = icarus_build(BLOCK["reset_tb"], [netlist["copy"]], netlist["parameters"], out,
+                                    timeout)
     except GateError as error:
         return {test_id: (False, str(error)) for test_id in ids}, []
-    command = [shutil.which("vvp"), "-n", vvp, f"+seed={seed}"]
+    command = [shutil.which("vvp"), "-n", vvp, f"+seed={seed}", f"+ram_seed={seed}"]
     return {}, [lambda: simulate(ids[0], command, out / "held.log", timeout, figures),
                 lambda: simulate(ids[1], command + ["+random"], out / "random.log", timeout, figures)]
 
@@ -199,27 +237,30 @@ def verdict(log, code, seconds, figures):
 
 
 # ONE TOP-LEVEL CASE
-# The case runs twice: with every flop started at a value drawn from the seed (gate:case_<name>),
-# as the RTL testbench starts them, and with every flop at X (gate:case_<name>_x).
+# The case runs with every flop started at a value drawn from the seed (gate:case_<name>), as the
+# RTL testbench starts them, and for the concentrator also with every flop at X
+# (gate:case_<name>_x).
 def case_jobs(netlist, name, build, seed, timeout):
-    """Generate the case and build both testbenches; return the runs to start, or failed results."""
-    variants = {f"gate:case_{name}": ("powerup", netlist["powerup"]),
-                f"gate:case_{name}_x": ("x", netlist["copy"])}
+    """Generate the case and build its testbenches; return the runs to start, or failed results."""
+    variants = {f"{BLOCK['prefix']}case_{name}": ("powerup", netlist["powerup"])}
+    if BLOCK["x_case"]:
+        variants[f"{BLOCK['prefix']}case_{name}_x"] = ("x", netlist["copy"])
+    expected = [str(value) for value in netlist["parameters"].values()]
     case_dir = build / "case" / name
     case_dir.mkdir(parents=True, exist_ok=True)
-    proc = subprocess.run([sys.executable, str(GENERATOR), name, "--out", str(case_dir)], cwd=ROOT,
-                          capture_output=True, text=True, check=False)
+    proc = subprocess.run([sys.executable, str(BLOCK["generator"]), name, "--out", str(case_dir)],
+                          cwd=ROOT, capture_output=True, text=True, check=False)
     (case_dir / "gen.log").write_text(proc.stdout + proc.stderr)
     problem = None
     if proc.returncode != 0 or not (case_dir / "stim.txt").exists() or not (case_dir / "expect.txt").exists():
-        problem = f"gen_case.py failed (log {case_dir / 'gen.log'})"
+        problem = f"{BLOCK['generator'].name} failed (log {case_dir / 'gen.log'})"
     else:
         for line in (case_dir / "stim.txt").read_text().splitlines():
             fields = line.split()
-            if fields[:1] == ["P"] and fields[1:] != [str(netlist["modules"]), str(netlist["lanes"])]:
-                problem = (f"case is for N_MODULES and N_LANES {' '.join(fields[1:])}, the netlist has "
-                           f"{netlist['modules']} and {netlist['lanes']}")
-            if fields[:1] and fields[0] in BIND_COMMANDS:
+            if fields[:1] == ["P"] and fields[1:] != expected:
+                problem = (f"case is for {' and '.join(netlist['parameters'])} {' '.join(fields[1:])}, "
+                           f"the netlist has {' and '.join(expected)}")
+            if fields[:1] and fields[0] in BLOCK["bind_commands"]:
                 problem = f"case uses '{fields[0]}', which needs the bind files"
     if problem:
         return {test_id: (False, problem) for test_id in variants}, []
@@ -233,13 +274,12 @@ def case_jobs(netlist, name, build, seed, timeout):
         out = build / "case" / kind
         try:
             sources = [source] + ([GATE / "vae_gate_powerup.sv"] if kind == "powerup" else [])
-            vvp, figures = icarus_build("vae_gate_case_tb", sources, netlist["modules"], netlist["lanes"],
-                                        out, timeout)
+            vvp, figures = icarus_build(BLOCK["case_tb"], sources, netlist["parameters"], out, timeout)
         except GateError as error:
             results[test_id] = (False, str(error))
             continue
         command = [shutil.which("vvp"), "-n", vvp, f"+stim={case_dir / 'stim.txt'}",
-                   f"+expect={case_dir / 'expect.txt'}", f"+seed={seed}"]
+                   f"+expect={case_dir / 'expect.txt'}", f"+seed={seed}", f"+ram_seed={seed}"]
         runs.append(lambda test_id=test_id, command=command, out=out, figures=figures:
                     simulate(test_id, command, out / "sim.log", timeout, figures))
     return results, runs
@@ -247,38 +287,46 @@ def case_jobs(netlist, name, build, seed, timeout):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--netlist", default=str(DEFAULT_NETLIST), help="synthesized netlist (1_2_yosys.v)")
-    parser.add_argument("--build", default=str(ROOT / "build" / "gate"), help="build folder")
-    parser.add_argument("--case", default="topn", help="top-level case run on the netlist")
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="vae",
+                        help="vae for the concentrator, evb for the event buffer")
+    parser.add_argument("--netlist", help="synthesized netlist (default build/synth/.../1_2_yosys.v, or "
+                        "build/synth_evb/... for the event buffer)")
+    parser.add_argument("--build", help="build folder (default build/gate, or build/gate_evb)")
+    parser.add_argument("--case", help="top-level case run on the netlist (default topn, or l1a_flood)")
     parser.add_argument("--checks", default="reset,case", help="comma-separated: reset, case")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--timeout", type=int, default=3600, help="seconds per build or run")
     parser.add_argument("--jobs", type=int, default=2, help="builds and simulations at once")
     args = parser.parse_args()
-    global SLOTS
+    global SLOTS, BLOCK
     SLOTS = threading.Semaphore(max(1, args.jobs))
+    BLOCK = BLOCKS[args.block]
+    synth = "synth" if args.block == "vae" else f"synth_{args.block}"
+    netlist_path = args.netlist or str(ROOT / "build" / synth / "results" / "asap7" / BLOCK["top"] / "base"
+                                       / "1_2_yosys.v")
+    case = args.case or BLOCK["case"]
 
     checks = [check for check in args.checks.split(",") if check]
     unknown = set(checks) - {"reset", "case"}
     if unknown or not checks:
         print(f"unknown checks: {', '.join(sorted(unknown)) or 'none given'}")
         return 1
-    build = pathlib.Path(args.build).resolve()
+    build = pathlib.Path(args.build or ROOT / "build" / BLOCK["build"]).resolve()
     build.mkdir(parents=True, exist_ok=True)
 
     try:
-        netlist = prepare_netlist(pathlib.Path(args.netlist).resolve(), build, args.seed)
+        netlist = prepare_netlist(pathlib.Path(netlist_path).resolve(), build, args.seed)
     except GateError as error:
-        return summarize({"gate:netlist": (False, str(error))})
-    print(f"note: netlist {args.netlist}, N_MODULES {netlist['modules']}, N_LANES {netlist['lanes']}, "
-          f"{netlist['flops']} flops given a start value", flush=True)
+        return summarize({f"{BLOCK['prefix']}netlist": (False, str(error))})
+    figures = ", ".join(f"{name} {value}" for name, value in netlist["parameters"].items())
+    print(f"note: netlist {netlist_path}, {figures}, {netlist['flops']} flops given a start value", flush=True)
 
     # Each simulation starts as soon as its build is done, while the next build runs.
     results = {}
     futures = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=2) as pool:
         if "case" in checks:
-            failed, runs = case_jobs(netlist, args.case, build, args.seed, args.timeout)
+            failed, runs = case_jobs(netlist, case, build, args.seed, args.timeout)
             results.update(failed)
             futures += [pool.submit(job) for job in runs]
         if "reset" in checks:
