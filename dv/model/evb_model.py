@@ -26,6 +26,8 @@ MISS_LIMIT = 255
 MARKER = 0xEB
 ID_VALUE = 0x56414502
 READ_START = 4  # sub-row k of every module is read in cycle P1 + 4 + k
+MARK_OFFSET = 4  # the cut mark of a row is written in cycle F + 4
+CUT_MARK = 1 << 24
 BX_READ = 8
 COUNT_OFFSET = 10
 WRITE_OFFSET = 18
@@ -106,6 +108,25 @@ def packet(event, bx, miss, mask, bx_bad=0, relock=0, before=0, subpackets=()):
     header1 = ((bx & 0xFFF) << 20) | (miss << 12) | (mask << 9) | (length << 3) | (bx_bad << 2) | (relock << 1) | before
     words = [header0, header1] + body
     return words + [crc32_words(words)]
+
+
+def packet_flags(words):
+    """Header word 1 and the subpacket header of each module in the module mask."""
+    header = words[1]
+    subs = {}
+    i = 2
+    for m in range(3):
+        if not header >> (9 + m) & 1:
+            continue
+        word = words[i]
+        subs[m] = word
+        if word & 0x1F:
+            i += 1
+        elif (word >> 10) & 3 == MODE_RAW:
+            i += 12
+        else:
+            i += 3 + (7 * ((word >> 12) & 0x3F) + 31) // 32
+    return header, subs
 
 
 # RING WORD LAYOUT
@@ -312,6 +333,7 @@ class Model(case_file.ApbMaster):
         self.ring = Memory(3 * 3, SUB_ROWS * RING_ROWS)
         self.store = Memory(STORE_MACROS, SLOT_ROWS * 32)
         self.notes = {"accepted": 0, "missed": 0, "cut": 0, "before": 0, "l1a_errors": 0}
+        self.marks = []  # (cycle, arrival crossing) of every cut mark written
         self.now = -RESET_LEAD
         self.uncertain = False
         self.reset_state()
@@ -386,10 +408,14 @@ class Model(case_file.ApbMaster):
     def boundary(self, t, event):
         """A boundary of any kind, the start of the timer included."""
         timer = self.timer
+        row_cut = False
         if event == "relock":
             for copy in self.copies:
                 if copy.p1 is not None and not copy.before and copy.p1 < t <= copy.p1 + BX_READ:
                     copy.cut = True
+            if self.ring_pending is not None and 0 < t - self.ring_pending[0] < SUB_ROWS:
+                row_cut = True
+                self.schedule(t + MARK_OFFSET, ("mark", self.ring_pending[3]))
         if event == "start":
             self.start_count = 0
             self.ring_pending = None
@@ -403,18 +429,22 @@ class Model(case_file.ApbMaster):
                 vector, frame_bx = (frame[1], frame[0]) if frame else (0, 0)
                 rows.append(ring_row_words(vector, frame_bx, int(frame is not None), int(self.aligners[m].locked),
                                            tag, self.crossing_bx))
-            self.ring_pending = (t, arrival % RING_ROWS, rows)
+            self.ring_pending = (t, arrival % RING_ROWS, rows, arrival & CROSSING_MASK)
         self.capture = [None] * self.n_modules
         self.crossing_bx = timer.bx
         self.apply_boundary(t)
+
+        # The cut mark takes macro 2 in the first read cycle of a copy starting here
         for copy in self.waiting:
+            if row_cut and not copy.before:
+                copy.cut = True
             self.start_copy(copy, t)
         self.waiting = []
 
     def ring_writes(self, t):
         if self.ring_pending is None:
             return
-        start, row, rows = self.ring_pending
+        start, row, rows, _ = self.ring_pending
         k = t - start
         if k >= SUB_ROWS:
             self.ring_pending = None
@@ -422,6 +452,12 @@ class Model(case_file.ApbMaster):
         for m, words in enumerate(rows):
             for w in range(3 * k, 3 * k + 3):
                 self.write_memory(self.ring, *ring_location(m, row, w), words[w])
+
+    def cut_mark(self, t, arrival):
+        self.marks.append((t, arrival))
+        word = ((arrival >> 9) << 25) | CUT_MARK
+        for m in range(self.n_modules):
+            self.write_memory(self.ring, *ring_location(m, arrival % RING_ROWS, 11), word)
 
     def write_memory(self, memory, macro, addr, value):
         memory.write(macro, addr, None if self.uncertain else value)
@@ -522,7 +558,7 @@ class Model(case_file.ApbMaster):
             bx_bad = 1
             uncorrected += 1
         else:
-            bx_bad = int((value >> 25) != tag_x)
+            bx_bad = int((value >> 25) != tag_x or bool(value & CUT_MARK))
             if errors == 1 and not bx_bad:
                 corrected += 1
         event_bx = 0 if bx_bad else value & 0xFFF
@@ -543,7 +579,7 @@ class Model(case_file.ApbMaster):
             elif self.known(copy, words[11], "ring word 11 of module %d" % m) is not None and words[11][1] >= 2:
                 flags = FLAG_DOUBLE
                 uncorrected += 1
-            elif (words[11][0] >> 25) != row_crossing >> 9:
+            elif (words[11][0] >> 25) != row_crossing >> 9 or words[11][0] & CUT_MARK:
                 flags = FLAG_NO_FRAME | FLAG_STALE
             elif any(self.known(copy, word, "ring words of module %d" % m) is not None and word[1] >= 2
                      for word in words[:11]):
@@ -601,6 +637,8 @@ class Model(case_file.ApbMaster):
                 self.bx_read(action[1])
             elif kind == "write":
                 self.store_write(action[1], action[2])
+            elif kind == "mark":
+                self.cut_mark(t, action[1])
 
     # READOUT
     def readout(self, t, ready):

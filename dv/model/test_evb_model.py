@@ -79,6 +79,14 @@ def test_ring_words_carry_the_code_vector():
     assert em.frame_codes(vector) == codes
 
 
+def test_packet_flags_walk_the_subpackets():
+    subs = [em.subpacket(0, em.MODE_RAW, 0, 5, list(range(48))), em.subpacket(1, em.MODE_ZS, em.FLAG_STALE, 0),
+            em.subpacket(2, em.MODE_ZS, 0, 7, [9] * 48, [3] * 24 + [20] * 24)]
+    header, flags = em.packet_flags(em.packet(4, 0x12, 0, 7, subpackets=subs))
+    assert header >> 20 == 0x12
+    assert flags == {m: sub[0] for m, sub in enumerate(subs)}
+
+
 # SCHEDULES
 def run(commands, n_modules=3, events=32):
     model = em.Model(n_modules, events)
@@ -273,3 +281,101 @@ def test_pages_and_holes_return_pslverr(n_modules):
             list(range(0x0A8, 0x100, 4)):
         assert model.read(addr) == (0, 1) and model.write_error(addr, 0) == 1
     assert model.read(gen.page(0, 0x03)) == (em.MODE_ZS, 0)
+
+
+# CUT MARK
+def scenario_run(build_case, n_modules=3, seed=1):
+    s = gen.Scenario(n_modules, 32, seed)
+    build_case(s)
+    last = max(c[1] for c in s.commands if c[0] == "Q")
+    commands = gen.fit_case(gen.resolve_frames(s, em.CYCLES * (last + 1)) + s.commands, last)
+    model = em.Model(n_modules, 32)
+    expect = model.run(commands)
+    return s, model, expect
+
+
+def relock_scenario(j, latency=12, sample_in_cut=False, extra=None):
+    """Relock at P + j of crossing 40 (row 39), on a stream of raw frames with delay 0."""
+    def build_case(s):
+        gen.quick_setup(s, latency=latency, modes={m: gen.mode_word(1) for m in range(3)})
+        s.stream(-1, 90, range(3), gen.constant_source(0x11))
+        s.relock(40, j - 1)
+        if sample_in_cut:
+            # Sampled in the last cycle of crossing 40, so P1 is the relock boundary
+            pin = 9 * 40 + j - 2
+            s.l1a(pin // 9, pin % 9)
+        if extra:
+            extra(s)
+        s.at(80, 0)
+        s.counters()
+        s.command("Q", 90)
+    return build_case
+
+
+@pytest.mark.parametrize("j", range(1, 9))
+def test_cut_mark_is_written_four_cycles_after_a_cutting_relock(j):
+    _, model, _ = scenario_run(relock_scenario(j))
+    marks = []
+    if j <= 3:
+        marks.append((9 * 40 + j + 4, 39))
+    if j >= 6:
+        # The regular strobes relock the timer back in crossing 43, 9 - j cycles after its boundary
+        marks.append((9 * 43 + 4, 42))
+    assert model.marks == marks
+    for _, row in marks:
+        for m in range(3):
+            assert model.ring.read(*em.ring_location(m, row, 11)) == ((row >> 9) << 25 | em.CUT_MARK, 0)
+    for row in {38, 39, 40, 41, 42} - {row for _, row in marks}:
+        assert not model.ring.read(*em.ring_location(0, row, 11))[0] & em.CUT_MARK
+
+
+def test_cut_mark_keeps_the_written_sub_rows():
+    _, model, _ = scenario_run(relock_scenario(2))
+    words = [model.ring.read(*em.ring_location(0, 39, w))[0] for w in range(12)]
+    assert words[0] is not None and words[3] is not None
+    assert all(word is None for word in words[6:11])
+    assert words[11] == em.CUT_MARK
+
+
+@pytest.mark.parametrize("j", range(1, 9))
+def test_copy_starting_at_a_relock_is_cut_when_the_relock_cuts_a_row_write(j):
+    _, model, _ = scenario_run(relock_scenario(j, sample_in_cut=True))
+    seen = [x for x in model.seen if x.copy.p1 == 9 * 40 + j]
+    assert len(seen) == 1
+    words = seen[0].words
+    if j <= 3:
+        assert len(words) == 3 and (words[1] >> 1) & 1 and model.counters["RELOCK_CUT"] == 1
+    else:
+        assert len(words) == 2 + 3 * 12 + 1 and not (words[1] >> 1) & 1 and model.counters["RELOCK_CUT"] == 0
+
+
+def test_before_start_copy_at_a_cutting_relock_is_not_cut():
+    _, model, _ = scenario_run(relock_scenario(2, latency=100, sample_in_cut=True))
+    seen = [x for x in model.seen if x.copy.p1 == 9 * 40 + 2]
+    assert len(seen) == 1 and seen[0].words[1] & 1 and not seen[0].words[1] & 2
+    assert model.counters["RELOCK_CUT"] == 0
+
+
+def test_cut_row_is_stale_and_its_bx_bad_and_counts_only_a_double_bit_error():
+    def extra(s):
+        # One flip in module 0's mark word (also the BX word of X = 39), two in module 1's
+        for m, bits in ((0, (3,)), (1, (5, 30))):
+            macro, addr = em.ring_location(m, 39, 11)
+            for bit in bits:
+                s.command("V", 42, 4, "R", macro, addr, bit)
+        # After the relocks of crossings 40 and 43, timer crossing c runs in testbench crossing c - 1
+        for x in (39, 40):
+            s.l1a(x + 12 - 1, 3)
+    _, model, _ = scenario_run(relock_scenario(1, extra=extra))
+    packets = {x.copy.x: em.packet_flags(x.words) for x in model.seen if x.copy.x in (39, 40)}
+    header, subs = packets[39]
+    assert header & 4 and header >> 20 == 0
+    assert all(word & em.FLAG_BX_MISMATCH and not word & em.FLAG_STALE for word in subs.values())
+    header, subs = packets[40]
+    assert not header & 4
+    assert subs[0] & 0x1F == em.FLAG_NO_FRAME | em.FLAG_STALE
+    assert subs[1] & 0x1F == em.FLAG_DOUBLE
+    assert subs[2] & 0x1F == em.FLAG_NO_FRAME | em.FLAG_STALE
+    assert model.counters["RING_CORR"] == 0 and model.counters["RING_UNCORR"] == 1
+    assert [model.module_counters[m]["BX_MISMATCH"] for m in range(3)] == [1, 1, 1]
+
