@@ -36,9 +36,11 @@ module vae_evb_ring
   localparam int unsigned CONTEXTS = 2;
   localparam int unsigned T_READ_LAST = T_RING_READ + RING_SUBROWS - 1;
   localparam int unsigned T_CHECK = T_RESULT - 1;
-  localparam int unsigned EVENT_MACRO = RING_TAG_WORD % RING_COLUMNS;
+  localparam int unsigned TAG_COLUMN = RING_TAG_WORD % RING_COLUMNS;
+  localparam int unsigned EVENT_MACRO = TAG_COLUMN;
   localparam int unsigned TAG_SUBROW = RING_TAG_WORD / RING_COLUMNS;
   localparam int unsigned DATA_WORDS = RING_MOD_WORDS - 2;
+  localparam int unsigned MARK_PHASE = RING_SUBROWS;  // first port cycle after the row writes
 
   // status word fields
   localparam int unsigned SW_BX_LSB = 4;
@@ -48,7 +50,8 @@ module vae_evb_ring
 
   // tag word fields
   localparam int unsigned TW_TAG_LSB = WORD_W - RING_TAG_W;
-  localparam int unsigned TW_ZERO_W = TW_TAG_LSB - BX_W;
+  localparam int unsigned TW_MARK_BIT = TW_TAG_LSB - 1;
+  localparam int unsigned TW_ZERO_W = TW_MARK_BIT - BX_W;
 
   typedef logic [RING_ROW_W-1:0] row_t;
   typedef logic [RING_TAG_W-1:0] ring_tag_t;
@@ -96,9 +99,49 @@ module vae_evb_ring
       row_words[m][RING_STATUS_WORD] = {
         code_vector[SW_CODE_W-1:0], i_row[m].frame_bx, i_row[m].present, i_row[m].locked, 2'b00
       };
-      row_words[m][RING_TAG_WORD] = {ring_tag_t'(arrival >> RING_ROW_W), TW_ZERO_W'(0), i_row_bx};
+      row_words[m][RING_TAG_WORD] = {
+        ring_tag_t'(arrival >> RING_ROW_W), 1'b0, TW_ZERO_W'(0), i_row_bx
+      };
     end
   end
+
+  // CUT MARK
+  typedef struct packed {
+    logic open;  // row write with sub-rows still to come
+    logic pending;
+    crossing_t crossing;  // arrival crossing, held while the mark is pending
+  } mark_state_t;
+
+  mark_state_t mark_r;
+  mark_state_t mark_nxt;
+  logic cut_write;
+  logic mark_write;
+  logic [WORD_W-1:0] mark_word;
+  logic mark_mismatch;
+
+  // A relock boundary after sub-row 0, 1 or 2 leaves the row with words of an older crossing,
+  // possibly of the run before a reset. Word 11 is rewritten with the mark in the first cycle
+  // that the new crossing's row writes leave free.
+  assign cut_write  = i_flush && mark_r.open;
+  assign mark_write = mark_r.pending && i_run && i_phase == PHASE_W'(MARK_PHASE);
+  assign mark_word  = {ring_tag_t'(mark_r.crossing >> RING_ROW_W), 1'b1, TW_MARK_BIT'(0)};
+
+  always_comb begin
+    mark_nxt.open = write && i_phase < PHASE_W'(RING_SUBROWS - 1);
+    mark_nxt.pending = cut_write || (mark_r.pending && !mark_write);
+    mark_nxt.crossing = mark_r.pending || cut_write ? mark_r.crossing : arrival;
+  end
+
+  vae_tmr_reg #(
+      .WIDTH($bits(mark_state_t))
+  ) u_mark (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_load    (1'b1),
+      .i_d       (mark_nxt),
+      .o_q       (mark_r),
+      .o_mismatch(mark_mismatch)
+  );
 
   // COPY CONTEXTS
   context_state_t [CONTEXTS-1:0] state_r;
@@ -126,10 +169,11 @@ module vae_evb_ring
 
     always_comb begin
       state_nxt[x] = state_r[x];
+      // The mark of a cut row write takes this copy's read cycle P1 + 4 on macro 2.
       if (load[x]) begin
         state_nxt[x].active = 1'b1;
         state_nxt[x].step = STEP_W'(1);
-        state_nxt[x].cut = 1'b0;
+        state_nxt[x].cut = cut_write && !i_copy.before_start;
       end else if (state_r[x].active) begin
         state_nxt[x].active = state_r[x].step != STEP_W'(T_RESULT);
         state_nxt[x].step   = state_r[x].step + 1'b1;
@@ -222,19 +266,24 @@ module vae_evb_ring
     localparam int unsigned COLUMN = j % RING_COLUMNS;
 
     logic event_read;
+    logic mark;
     logic ce;
+    logic we;
     logic [RING_ADDR_W-1:0] addr;
     logic [WORD_W-1:0] wdata;
     logic [CODEWORD_W-1:0] wcode;
     logic [CODEWORD_W-1:0] rcode;
 
     assign event_read = read_event && j == EVENT_MACRO;
+    assign mark = mark_write && COLUMN == TAG_COLUMN;
     assign read_enable[j] = read_rows || event_read;
-    assign ce = write || read_enable[j];
+    assign ce = write || mark || read_enable[j];
+    assign we = write || mark;
     assign addr = write ? write_addr
+        : mark ? {row_t'(mark_r.crossing), SUB_W'(TAG_SUBROW)}
         : event_read ? {event_row, SUB_W'(TAG_SUBROW)}
         : {read_row[MODULE], read_sub};
-    assign wdata = row_words[MODULE][RING_COLUMNS*write_sub+COLUMN];
+    assign wdata = mark ? mark_word : row_words[MODULE][RING_COLUMNS*write_sub+COLUMN];
 
     vae_secded_enc u_enc (
         .i_data    (wdata),
@@ -247,7 +296,7 @@ module vae_evb_ring
     ) u_ram (
         .i_clk  (i_clk),
         .i_ce   (ce),
-        .i_we   (write),
+        .i_we   (we),
         .i_addr (addr),
         .i_wdata(wcode),
         .o_rdata(rcode)
@@ -303,16 +352,19 @@ module vae_evb_ring
   // EVENT BX
   ring_tag_t event_tag;
   bx_t event_bx;
+  logic event_mark;
   logic event_sbe;
   logic event_dbe;
   logic bx_bad;
   logic counted;
 
   assign event_tag = read_data[EVENT_MACRO][WORD_W-1-:RING_TAG_W];
+  assign event_mark = read_data[EVENT_MACRO][TW_MARK_BIT];
   assign event_bx = read_data[EVENT_MACRO][BX_W-1:0];
   assign event_sbe = read_sbe[EVENT_MACRO];
   assign event_dbe = read_dbe[EVENT_MACRO];
-  assign bx_bad = event_dbe || event_tag != ring_tag_t'(check_info.copy.x >> RING_ROW_W);
+  assign bx_bad = event_dbe || event_mark
+      || event_tag != ring_tag_t'(check_info.copy.x >> RING_ROW_W);
   assign counted = check && !check_cut && !check_info.copy.before_start;
 
   // MODULE CHECKS
@@ -344,7 +396,7 @@ module vae_evb_ring
 
     assign tag_dbe = dbe_r[m][RING_TAG_WORD];
     assign tag_ok = words_r[m][RING_TAG_WORD][WORD_W-1-:RING_TAG_W]
-        == ring_tag_t'(row_crossing >> RING_ROW_W);
+        == ring_tag_t'(row_crossing >> RING_ROW_W) && !words_r[m][RING_TAG_WORD][TW_MARK_BIT];
     assign good = !stale && !tag_dbe && tag_ok;
     assign data_dbe = |dbe_r[m][RING_TAG_WORD-1:0];
     assign any_sbe = |sbe_r[m];
@@ -473,7 +525,7 @@ module vae_evb_ring
   assign o_result_valid = |finishing;
   assign o_relock_cut = o_result_valid && o_result_cut;
 
-  assign o_seu = |context_mismatch || pipe_mismatch || count_mismatch;
+  assign o_seu = |context_mismatch || mark_mismatch || pipe_mismatch || count_mismatch;
 
   // ASSERTIONS
   // Written as single expressions so that the formal flow can read them as well.
@@ -494,6 +546,10 @@ module vae_evb_ring
       !i_rst_n || (finishing & (finishing - 1'b1)) == '0);
   a_read_not_write: assert property (@(posedge i_clk)
       !i_rst_n || !write || read_enable == '0);
+  a_mark_free: assert property (@(posedge i_clk)
+      !i_rst_n || !mark_write || (!write && read_enable == '0));
+  a_mark_relock: assert property (@(posedge i_clk)
+      !i_rst_n || !mark_r.pending || !i_flush);
   a_read_phase: assert property (@(posedge i_clk)
       !i_rst_n || read_enable == '0 || (i_run && i_phase >= PHASE_W'(RING_SUBROWS)));
   a_event_read: assert property (@(posedge i_clk)

@@ -1,4 +1,4 @@
-# The copy reads the row written for each module's input crossing, with two modules.
+# Row writes, cut marks and the reads of the latest copy on the ring ports, with two modules.
 # k-induction with smtbmc and yices, depth 24.
 [options]
 mode prove

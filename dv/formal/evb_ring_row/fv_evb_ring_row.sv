@@ -1,4 +1,4 @@
-// The copy reads the row written for each module's input crossing, and row a is written in crossing a + 1.
+// Row writes, cut marks and the reads of the latest copy land on the ring ports in their cycles.
 module fv_evb_ring_row
   import vae_pkg::*;
   import vae_evb_pkg::*;
@@ -87,6 +87,41 @@ module fv_evb_ring_row
       .o_seu         ()
   );
 
+  // CUT MARK
+  // A relock boundary F after sub-row 0, 1 or 2 of a row write is followed in cycle F + 4 by the
+  // mark in word 11 of that row.
+  logic open_r;
+  crossing_t open_arrival_r;
+  logic mark_due_r;
+  logic [2:0] mark_step_r;
+  crossing_t mark_crossing_r;
+  logic cut_write;
+  logic mark_write;
+  logic row_write;
+  crossing_t arrival;
+
+  assign arrival = crossing - 1'b1;
+  assign row_write = rst_n && phase < PHASE_W'(RING_SUBROWS)
+      && (crossing != '0 || i_start_count != '0);
+  assign cut_write = relock && open_r;
+  assign mark_write = mark_due_r && mark_step_r == 3'd4;
+
+  always_ff @(posedge i_clk) begin
+    open_r <= row_write && phase < PHASE_W'(RING_SUBROWS - 1);
+    open_arrival_r <= arrival;
+    if (!rst_n) begin
+      mark_due_r <= 1'b0;
+      mark_step_r <= '0;
+    end else if (cut_write) begin
+      mark_due_r <= 1'b1;
+      mark_step_r <= 3'd1;
+      mark_crossing_r <= open_arrival_r;
+    end else if (mark_due_r) begin
+      mark_due_r  <= !mark_write;
+      mark_step_r <= mark_step_r + 1'b1;
+    end
+  end
+
   // LATEST COPY
   // A copy that starts while an earlier one still reads can only follow a relock boundary,
   // which has cut the earlier one, so the latest copy owns every read.
@@ -108,7 +143,7 @@ module fv_evb_ring_row
       x_r <= i_copy.x;
       for (int m = 0; m < N_MODULES; m++) delay_r[m] <= i_mod_cfg[m].delay;
       before_r <= i_copy.before_start;
-      cut_r <= 1'b0;
+      cut_r <= cut_write && !i_copy.before_start;
     end else if (active_r) begin
       active_r <= step_r != 4'(T_RESULT);
       step_r   <= step_r + 1'b1;
@@ -120,17 +155,12 @@ module fv_evb_ring_row
   logic reads;
   logic row_read;
   logic event_read;
-  logic row_write;
   logic [1:0] sub;
-  crossing_t arrival;
 
   assign reads = rst_n && active_r && !before_r && !cut_r && !relock;
   assign row_read = reads && step_r >= 4'(T_RING_READ) && step_r < 4'(T_BX_READ);
   assign event_read = reads && step_r == 4'(T_BX_READ);
   assign sub = 2'(step_r - 4'(T_RING_READ));
-  assign arrival = crossing - 1'b1;
-  assign row_write = rst_n && phase < PHASE_W'(RING_SUBROWS)
-      && (crossing != '0 || i_start_count != '0);
 
   // PROPERTIES
   for (genvar j = 0; j < MACROS; j++) begin : g_macro
@@ -139,18 +169,24 @@ module fv_evb_ring_row
     logic ce;
     logic we;
     logic [RING_ADDR_W-1:0] addr;
+    logic [WORD_W-1:0] wdata;
     crossing_t row_crossing;
 
     assign ce = u_dut.g_macro[j].u_ram.i_ce;
     assign we = u_dut.g_macro[j].u_ram.i_we;
     assign addr = u_dut.g_macro[j].u_ram.i_addr;
+    assign wdata = u_dut.g_macro[j].u_ram.i_wdata[WORD_W-1:0];
     assign row_crossing = x_r - 1'b1 - CROSS_W'(delay_r[MODULE]);
 
     always_comb begin
       if (rst_n) begin
         assert (!(row_write && (row_read || event_read)));
+        assert (!(mark_write && (row_write || row_read || event_read)));
         if (row_write) begin
           assert (ce && we && 32'(addr) == 4 * (32'(arrival) % RING_ROWS) + 32'(phase));
+        end else if (mark_write && j % RING_COLUMNS == 2) begin
+          assert (ce && we && 32'(addr) == 4 * (32'(mark_crossing_r) % RING_ROWS) + 3
+              && wdata == {mark_crossing_r[15:9], 1'b1, 24'd0});
         end else if (row_read) begin
           assert (ce && !we && 32'(addr) == 4 * (32'(row_crossing) % RING_ROWS) + 32'(sub));
         end else if (event_read && j == 2) begin

@@ -13,6 +13,13 @@ module tb_evb_ring;
   localparam int unsigned TIMER_GROUP = N_MODULES + 1;
   localparam int unsigned GROUPS = N_MODULES + 2;
   localparam int unsigned CLOSE_CROSSING = 20;  // before-start copy of the close pair
+  localparam int unsigned MARK_PHASE = RING_SUBROWS;
+  localparam int unsigned CUT_FIRST = 40;  // crossing of the first directed relock
+  localparam int unsigned CUT_SPACING = 30;
+  localparam int unsigned CUT_PLANS = 5;  // phases 1, 2, 3, one past the writes, before start
+  localparam int unsigned DIRECTED_END = CUT_FIRST + CUT_PLANS * CUT_SPACING;
+  localparam int unsigned MARK_BX_COPY = 12;  // crossings after the cut row, copy of X = a
+  localparam int unsigned MARK_ROW_COPY = 20;  // crossings after the cut row, copy of a_0 = a
 
   // DESIGN
   logic clk;
@@ -141,6 +148,13 @@ module tb_evb_ring;
   int count_mismatch = 0;
   int count_data = 0;
   int count_cut_writes = 0;
+  int marks_at_phase[RING_SUBROWS];
+  int copies_cut_at_start = 0;
+  int copies_kept_at_relock = 0;
+  int copies_before_at_cut = 0;
+  int count_mark_stale = 0;
+  int count_mark_bad_bx = 0;
+  int count_mark_sbe = 0;
   int count_tag_sbe = 0;
   int count_tag_dbe = 0;
   int close_pairs = 0;
@@ -189,6 +203,13 @@ module tb_evb_ring;
   int write_cycle[HISTORY];
   int unsigned write_addr[HISTORY];
 
+  // cut mark of the model, due in mark_cycle at word mark_addr of every module's macro 2
+  int mark_cycle = -100;
+  int mark_abs;
+  int mark_phase;
+  int unsigned mark_addr;
+  logic [CODEWORD_W-1:0] mark_old[MACROS];
+
   for (genvar j = 0; j < MACROS; j++) begin : g_hook
     initial begin
       for (int unsigned a = 0; a < DEPTH; a++) begin
@@ -206,6 +227,14 @@ module tb_evb_ring;
         int unsigned a;
         a = inject_addr[j].pop_front();
         u_ring.g_macro[j].u_ram.mem_r[a] = shadow[j][a];
+      end
+      // The cut row's word 11 must keep its old word until the mark is written in cycle F + 4.
+      if (j % RING_COLUMNS == 2 && cycle == mark_cycle - 4) begin
+        mark_old[j] = u_ring.g_macro[j].u_ram.mem_r[mark_addr];
+      end else if (j % RING_COLUMNS == 2 && cycle > mark_cycle - 4 && cycle <= mark_cycle
+          && u_ring.g_macro[j].u_ram.mem_r[mark_addr] != mark_old[j]) begin
+        fail($sformatf("macro %0d word %0d written before the cut mark cycle %0d", j, mark_addr,
+                       mark_cycle));
       end
       slot = (cycle + HISTORY - 1) % HISTORY;
       if (write_cycle[slot] == cycle - 1
@@ -237,6 +266,13 @@ module tb_evb_ring;
   int relock_plan_left = 0;
   bit close_pending = 0;
   int close_runs = 0;
+  bit cut_pending = 0;
+  int cut_plan = 0;
+  int marked_abs = -1;  // row crossing cut by the last directed relock
+  bit write_open = 0;  // row write with sub-rows still to come
+  int open_phase = 0;  // phase that a relock boundary in the next cycle replaces
+  bit cut_now = 0;  // relock boundary that cuts a row write
+  bit skip_injections = 0;
 
   function automatic crossing_t t_crossing();
     return CROSS_W'(t_abs);
@@ -433,7 +469,11 @@ module tb_evb_ring;
     r = write_model[m];
     if (w < 10) return r.codes[CODE_BITS-1-32*w-:32];
     if (w == 10) return {r.codes[15:0], r.frame_bx, r.present, r.locked, 2'b00};
-    return {7'(CROSS_W'(arrival) >> 9), 13'd0, write_bx};
+    return {7'(CROSS_W'(arrival) >> 9), 1'b0, 12'd0, write_bx};
+  endfunction
+
+  function automatic logic [WORD_W-1:0] mark_word(input int arrival);
+    return {7'(CROSS_W'(arrival) >> 9), 1'b1, 24'd0};
   endfunction
 
   // COPIES
@@ -514,12 +554,20 @@ module tb_evb_ring;
     c.copy.start_count = START_W'(c_abs > 1023 ? 1023 : c_abs);
     c.copy.before_start = c.copy.start_count < START_W'(latency);
     for (int m = 0; m < N_MODULES; m++) c.cfg[m] = mod_cfg[m];
-    c.cut = 0;
+    // A relock boundary that cuts a row write also cuts the copy that starts there.
+    c.cut = cut_now && !c.copy.before_start;
+    if (c.cut) copies_cut_at_start++;
+    if (t_flush && !cut_now && !c.copy.before_start) copies_kept_at_relock++;
+    if (cut_now && c.copy.before_start) copies_before_at_cut++;
     c.ready = 0;
     copy = c.copy;
     copy_start = 1'b1;
     if (copies.size() != 0 && copies[$].copy.before_start && cycle - copies[$].start < PHASES)
       close_pairs++;
+    if (skip_injections) begin
+      copies.push_back(c);
+      return;
+    end
     if (!c.copy.before_start && $urandom_range(11) == 0) begin
       bad_tags++;
       inject_bad_tag(4 * (32'(c.copy.x) % RING_ROWS) + 3, 1 + bad_tags % 2);
@@ -567,9 +615,12 @@ module tb_evb_ring;
       return;
     end
 
-    // A tag mismatch counts nothing, and a double-bit error counts whatever the tag bits hold.
+    // A tag mismatch or a cut mark counts nothing, and a double-bit error counts whatever the
+    // tag bits hold.
     status = decode(shadow[2][4*(32'(x)%RING_ROWS)+3], data);
-    c.bx_bad = status == 2 || data[31:25] != x[15:9];
+    c.bx_bad = status == 2 || data[31:25] != x[15:9] || data[24];
+    if (status != 2 && data[24]) count_mark_bad_bx++;
+    if (status == 1 && data[24]) count_mark_sbe++;
     c.event_bx = c.bx_bad ? '0 : data[11:0];
     c.corr += status == 1 && !c.bx_bad;
     c.uncorr += status == 2;
@@ -609,10 +660,11 @@ module tb_evb_ring;
         c.flags[m].dbe = 1;
         c.uncorr += enabled;
         count_dbe++;
-      end else if (words[11][31:25] != a[15:9]) begin
+      end else if (words[11][31:25] != a[15:9] || words[11][24]) begin
         c.flags[m].no_frame = 1;
         c.flags[m].stale = 1;
         count_tag++;
+        if (enabled && words[11][31:25] == a[15:9]) count_mark_stale++;
       end else if (any_dbe) begin
         c.flags[m].dbe = 1;
         c.uncorr += enabled;
@@ -758,6 +810,11 @@ module tb_evb_ring;
     wrong_count = 0;
     relock_plan_left = 0;
     close_pending = 0;
+    cut_pending = 0;
+    marked_abs = -1;
+    write_open = 0;
+    cut_now = 0;
+    mark_cycle = -100;
     copies.delete();
     for (int m = 0; m < N_MODULES; m++) begin
       a_locked[m] = 0;
@@ -827,7 +884,19 @@ module tb_evb_ring;
           relock_plan_left = 3;
           close_pending = 1;
           close_runs++;
-        end else if (relock_plan_left == 0 && next_phase == 0 && $urandom_range(59) == 0) begin
+        end else if (next_phase == 0 && t_abs + 3 >= CUT_FIRST && t_abs + 3 < DIRECTED_END
+            && (t_abs + 3 - CUT_FIRST) % CUT_SPACING == 0) begin
+          // Directed relocks in phases 1, 2 and 3 cut a row write, the fourth comes after the
+          // writes, and the fifth cuts a write under a copy before the start.
+          cut_plan = (t_abs + 3 - CUT_FIRST) / CUT_SPACING;
+          if (cut_plan < RING_SUBROWS - 1) relock_plan_phase = cut_plan + 1;
+          else if (cut_plan == RING_SUBROWS - 1)
+            relock_plan_phase = $urandom_range(PHASES - 1, RING_SUBROWS);
+          else relock_plan_phase = $urandom_range(RING_SUBROWS - 1, 1);
+          relock_plan_left = 3;
+          cut_pending = 1;
+        end else if (relock_plan_left == 0 && next_phase == 0 && t_abs >= DIRECTED_END
+            && $urandom_range(59) == 0) begin
           relock_plan_phase = $urandom_range(PHASES - 1, 1);
           relock_plan_left  = 3;
         end
@@ -874,7 +943,26 @@ module tb_evb_ring;
         write_cycle[cycle%HISTORY] = cycle;
         write_addr[cycle%HISTORY]  = a;
       end
-      if (t_flush && t_abs >= 2 && relock_plan_phase < RING_SUBROWS) count_cut_writes++;
+
+      // CUT MARK
+      // At the relock boundary the model has moved to crossing a + 2 of the cut row a.
+      cut_now = t_flush && write_open;
+      if (cut_now) begin
+        count_cut_writes++;
+        mark_cycle = cycle + 4;
+        mark_abs = t_abs - 2;
+        mark_phase = open_phase;
+        mark_addr = 4 * (mark_abs % RING_ROWS) + 3;
+      end
+      write_open = t_run && t_phase < RING_SUBROWS - 1 && t_abs >= 1;
+      open_phase = t_phase + 1;
+      if (cycle == mark_cycle) begin
+        if (t_phase != MARK_PHASE) fail($sformatf("model: cut mark in phase %0d", t_phase));
+        for (int m = 0; m < N_MODULES; m++) shadow[3*m+2][mark_addr] = encode(mark_word(mark_abs));
+        write_cycle[cycle%HISTORY] = cycle;
+        write_addr[cycle%HISTORY]  = mark_addr;
+        marks_at_phase[mark_phase]++;
+      end
 
       // COPIES
       copy_start = 1'b0;
@@ -894,11 +982,40 @@ module tb_evb_ring;
         forced_latency = $urandom_range(CLOSE_CROSSING, L1_LAT_MIN);
         start_copy();
         close_pending = 0;
+      end else if (rst_n && t_run && t_phase == 0 && cut_pending && t_flush) begin
+        forced_latency = cut_plan == CUT_PLANS - 1 ? $urandom_range(L1_LAT_MAX, t_abs) :
+            $urandom_range(CUT_FIRST, L1_LAT_MIN);
+        start_copy();
+        cut_pending = 0;
+        marked_abs = cut_now ? t_abs - 2 : -1;
+      end else if (rst_n && t_run && t_phase == 0 && marked_abs >= 0
+          && t_abs == marked_abs + MARK_BX_COPY) begin
+        // event BX from the marked row, with a corrected bit in it after the second cut
+        forced_latency = t_abs - 1 - marked_abs;
+        skip_injections = 1;
+        start_copy();
+        if (cut_plan == 1) begin
+          int unsigned a;
+          logic [CODEWORD_W-1:0] word;
+          a = 4 * (marked_abs % RING_ROWS) + 3;
+          word = shadow[2][a];
+          word[$urandom_range(CODEWORD_W-1)] ^= 1'b1;
+          poke(2, a, word);
+        end
+      end else if (rst_n && t_run && t_phase == 0 && marked_abs >= 0
+          && t_abs == marked_abs + MARK_ROW_COPY) begin
+        // module 0 reads the marked row
+        mod_cfg[0].mode = EVB_ZS;
+        forced_latency = t_abs - 2 - marked_abs - int'(mod_cfg[0].delay);
+        skip_injections = 1;
+        start_copy();
+        marked_abs = -1;
       end else if (rst_n && t_run && t_phase == 0 && t_abs >= 1
           && $urandom_range(99) < copy_percent) begin
         start_copy();
       end
       forced_latency = -1;
+      skip_injections = 0;
 
       // ALIGNERS
       for (int m = 0; m < N_MODULES; m++) begin
@@ -980,8 +1097,19 @@ module tb_evb_ring;
     $display("%0d relocks, %0d cut row writes, %0d errors", relocks, count_cut_writes, errors);
     $display("bad event tags with one flip %0d, with two %0d, close pairs after a before-start copy %0d",
              count_tag_sbe, count_tag_dbe, close_pairs);
+    $display("cut marks after relocks in phases 1 to 3: %0d %0d %0d", marks_at_phase[1],
+             marks_at_phase[2], marks_at_phase[3]);
+    $display("copies cut at their relock %0d, kept at a relock past the writes %0d",
+             copies_cut_at_start, copies_kept_at_relock);
+    $display("copies before the start at a cutting relock %0d", copies_before_at_cut);
+    $display("marked rows stale %0d, marked event words %0d, with a corrected bit %0d",
+             count_mark_stale, count_mark_bad_bx, count_mark_sbe);
     if (count_tag_sbe == 0 || count_tag_dbe == 0 || close_pairs == 0)
       fail("a directed case did not happen");
+    if (marks_at_phase[1] == 0 || marks_at_phase[2] == 0 || marks_at_phase[3] == 0
+        || copies_cut_at_start == 0 || copies_kept_at_relock == 0 || copies_before_at_cut == 0
+        || count_mark_stale == 0 || count_mark_bad_bx == 0 || count_mark_sbe == 0)
+      fail("a directed cut mark case did not happen");
     if (errors != 0 || copies_checked == 0 || count_data == 0) $fatal(1, "FAIL");
     $display("PASS");
     $finish;
