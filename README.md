@@ -305,6 +305,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | test plan cover points hit | all | 45 of 45 | `make coverage` |
 | setup slack at 2778 ps at WC, before placement | >= 0 | +649.6 ps, 0 failing endpoints, worst from `i_mod_data` into the input unit's capture registers | `make synth BLOCK=evb` |
 | hold slack at BC, before clock-tree synthesis | >= 0 | -20.9 ps on 320 endpoints, all of them data pins of the store macros (`target:evb-synth-hold`) | `make synth BLOCK=evb` |
+| synthesized netlist in Icarus with the ASAP7 cell models and a behavioural model of the RAM macro: reset from X with every control output known and `o_ro_data` at zero, and one top-level case against the model | pass | gate:evb_reset_held and gate:evb_reset_random pass; gate:evb_case_l1a_flood passes with the flops started at 0 or 1, 47 packets equal word for word with every CRC checked and 28 APB results and completion cycles | `make gate BLOCK=evb` |
 | layout of the whole block with its macros at 360 MHz | pass | not run (`target:evb-layout`) | `make pnr` |
 
 `make synth BLOCK=evb` was last run on commit 188cb60 (19 min for the target beside a layout and a CI run, 1.0 GB peak): 168,212 cells, 31,587 flops, 19 macros and 89,055 um2, of which the macros take most, with 171 of 171 triplicated registers keeping their three copies.
@@ -321,6 +322,16 @@ A first run on commit 6cbeb45, before the copy's framing tags were triplicated, 
 | u_readout | 9,119 | 1,102.4 | 863 | 0 | 159 | +1492.6 | +31.0 |
 | u_cfg | 33,249 | 5,241.6 | 7,586 | 0 | 7,554 | +1113.7 | +32.4 |
 | top level | 16 | 3.4 | 6 | 0 | 6 | +897.7 | +27.8 |
+
+`make gate BLOCK=evb` was last run on 2026-12-21 on the netlist of a `make synth BLOCK=evb` run on commit 8c32017, whose RTL is that of 188cb60 (7 min 42 s for the target, 2.2 GB peak per process in the Icarus build of the case testbench). That synthesis run wrote its netlist and then stopped on the hold check of its report (`target:evb-synth-hold`).
+The PDK's Verilog view of fakeram7_2048x39 writes the OR of the new word and the old one, so dv/gate/vae_gate_ram.sv takes its place in these checks.
+It has the macro's pins, gives the word in the cycle after its read, writes the whole word, starts with random contents and gives random data after a cycle without a read, as the RTL model of vae_ram_1rw does.
+From a start with every flop at X the netlist leaves reset with every control output known, `o_ro_valid` low and `o_ro_data` at zero, with the inputs held and with random inputs (gate:evb_reset_held, gate:evb_reset_random, 200 cycles after reset each), and no macro sees an unknown enable, write enable or address after reset.
+With its flops started at 0 or 1 it passes the `l1a_flood` case against the reference model (gate:evb_case_l1a_flood, 7 min 17 s of simulation).
+That case has raw and zero-suppressed modules, an L1A in every crossing while `i_ro_ready` is low until the store is full, 73 misses, then a drain under random backpressure, and the testbench compared 47 packets word for word with every CRC checked, 1,729 words at 100.0% of the ready cycles in the drain window, 28 APB results and completion cycles and 123 `o_irq` and `o_busy` levels.
+We also ran `packet_sizes` by hand on the same netlist (`dv/gate/run_gate.py --block evb --case packet_sizes`), and it passes with 49 packets and 258 APB results.
+A copy of the macro model changed by hand to write the OR, as the PDK's view does, fails `l1a_flood` from its first packet.
+The case was not run with the flops started at X, and no routed netlist has been simulated (`weakness:evb-gate`).
 
 ## Known issues
 
