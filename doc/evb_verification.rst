@@ -157,6 +157,33 @@ Cases
    * - ``long_100k``
      - 3/32
      - 100,000 crossings with L1As at 1 in 40 on average and bursts past the store depth, random backpressure with long stalls, a BCR, a link loss, a realign, a relock and an ``L1_LATENCY`` change, with ``G`` windows; about a minute to generate
+   * - ``stress_mix_a``, ``stress_mix_b``, ``stress_mix_c``
+     - 3/32
+     - constrained-random runs of 4,000, 4,000 and 6,000 crossings: L1As at 1 in 4 on average with bursts past the store depth and some second L1As in a crossing, backpressure with random shares, stalls of up to 150 crossings and ready toggling every one or two cycles, applies of modes, thresholds, delays, ``L1_LATENCY``, ``BUSY_LEVEL`` and link counts under traffic, BCRs with a random ``BCR_DELAY``, single strobe errors, two relocks in phase 3 or 4 (which cut no row write), runs of bad CRCs, realigns, ``CTRL.CLEAR``, write-1-to-clear and reads of every counter, status and active setting at random times; ``stress_mix_b`` has a reset in the middle
+   * - ``stress_mix_m1_e4``, ``stress_mix_m2_e8``, ``stress_mix_m3_e8``, ``stress_mix_m3_e16``
+     - 1/4, 2/8, 3/8, 3/16
+     - the same on the smaller builds, with a reset in ``stress_mix_m1_e4`` and ``stress_mix_m3_e8``
+   * - ``stress_ready_toggle``
+     - 3/32
+     - ready low and high for one and one, two and one, one and two, then two and two cycles for 540 crossings, with an L1A every two crossings and more on phase 8
+   * - ``stress_busy_e4``, ``stress_busy_e32``
+     - 3/4, 3/32
+     - ``BUSY_LEVEL`` 0, ``EVENTS``, 1, ``EVENTS`` - 1, half and 0 again, each applied in another phase while bursts fill the store under stalls, with ``o_busy`` at every crossing, ``STATUS`` every three crossings and the refused levels ``EVENTS`` + 1 and 0x3F
+   * - ``stress_apply_queue``
+     - 3/32
+     - a second ``APPLY`` in each of the eleven cycles after a first one (so one lands in cycle X), with shadow writes, reads and a third ``APPLY`` queued behind the stalls, ``L1_LATENCY`` changes to 300, 8, 500, 40 and 9 under an L1A in every crossing, ``APPLY`` accesses next to relock boundaries, and an ``APPLY`` in the first cycle after a reset while the timer is stopped
+   * - ``stress_bcr``
+     - 3/32
+     - a BCR with the first strobe, then BCRs in every phase with every ``BCR_DELAY`` from 0 to 15, several in flight at once, and frame BX values that follow the BCRs for delays 0, 3 and 6
+   * - ``stress_strobes``
+     - 3/32
+     - a strobe error in each phase 0 to 7, two in one crossing, three in one phase with good strobes between them, two runs of two without a good strobe between, relocks in phases 3 and 4 with an L1A in every crossing around them, and a relock with a BCR in its short crossing and a realign after it
+   * - ``stress_error_counts_m1_e4``
+     - 1/4
+     - a strobe error in phases 0 to 7 and an L1A on the pin in every cycle for 8,590 crossings with every module off, so ``L1A_ERR`` and ``STROBE_ERR`` saturate at 0xFFFF, and a ``CTRL.CLEAR`` in a cycle with a strobe error and an L1A error
+   * - ``stress_crossing_wrap``
+     - 3/32
+     - 66,636 crossings with a stall and an L1A in every crossing until ``MISS`` and ``L1A`` saturate, L1As whose crossing and X wrap from 65535 to 0 at ``L1_LATENCY`` 8, and whose X alone wraps at 500, delays 0, 3 and 6; about 10 s to generate
 
 Test plan cover points
 ----------------------

@@ -930,6 +930,493 @@ CASES = {
 }
 
 
+
+# STRESS CASES
+STRESS_GLOBAL_READS = [STATUS, IRQ_STATUS, IRQ_ENABLE, EVENT_COUNT, APPLY_STATUS, G_L1_LATENCY, G_BUSY, 0x060, 0x064,
+                       0x068, 0x06C] + [COUNTER[name] for name in em.GLOBAL_COUNTERS]
+STRESS_MODULE_READS = [0x00, 0x80, 0xC0, 0xEC, 0xF0, 0xF4, 0xF8, 0xFC]
+
+
+def stress_reads(s, count):
+    """A few random reads of status, counter and setting registers."""
+    rng = s.rng
+    addresses = STRESS_GLOBAL_READS + [page(m, offset) for m in range(s.n_modules) for offset in STRESS_MODULE_READS]
+    for _ in range(count):
+        s.read(addresses[int(rng.integers(0, len(addresses)))])
+
+
+def toggle_ready(s, first, last, low=1, high=1):
+    """i_ro_ready low for low cycles and high for high cycles, from cycle first to cycle last."""
+    t = first
+    while t < last:
+        s.ready(t // CYCLES, t % CYCLES, 100)
+        s.ready((t + low) // CYCLES, (t + low) % CYCLES, 0)
+        t += low + high
+
+
+def stress_mix(length, reset_share=None):
+    def case(s):
+        rng = s.rng
+        n, events = s.n_modules, s.events
+
+        def pick(low, high):
+            return int(rng.integers(low, high + 1))
+
+        s.bcr_delay = pick(0, 15)
+        end = length - 100
+        reset_k = int(length * reset_share) if reset_share else None
+        quiet = set()
+        if reset_k is not None:
+            quiet.update(range(reset_k - 4, reset_k + 6))
+
+        # Relocks whose boundaries cut no ring row write (strobes in phase 3 or 4), and single strobe errors
+        for centre in (length // 4, 3 * length // 4):
+            k = centre + pick(-100, 100)
+            s.relock(k, pick(3, 4))
+            quiet.update(range(k - 10, k + 12))
+        k = 40
+        while k < end:
+            k += pick(100, 300)
+            if k < end and k not in quiet:
+                s.command("S", k, pick(0, 7))
+        k = 60
+        while k < end:
+            k += pick(200, 700)
+            if k < end and k not in quiet:
+                s.command("B", k, pick(0, 8))
+        if reset_k is not None:
+            s.command("X", reset_k, pick(0, 8), pick(1, 12))
+
+        # L1As, some in bursts past the store depth and some twice in a crossing
+        k = 20
+        while k < end:
+            if rng.random() < 1 / 300:
+                for j in range(events + pick(0, 20)):
+                    s.l1a(k + j, pick(0, 8))
+                    if rng.random() < 0.05:
+                        s.l1a(k + j, pick(0, 8))
+                k += events + 30
+            else:
+                k += int(rng.geometric(0.25))
+                if k < end:
+                    s.l1a(k, pick(0, 8))
+
+        # Backpressure: random shares, long stalls and ready toggling every cycle
+        k = 30
+        while k < end:
+            choice = rng.random()
+            if choice < 0.15:
+                s.ready(k, pick(0, 8), 100)
+                k += pick(20, 150)
+            elif choice < 0.3:
+                span = pick(5, 30)
+                toggle_ready(s, CYCLES * k, CYCLES * (k + span), pick(1, 2), pick(1, 2))
+                k += span
+            else:
+                s.ready(k, pick(0, 8), pick(0, 70), pick(1, (1 << 31) - 1))
+                k += pick(50, 400)
+        s.ready(end, 0, 0)
+
+        # Settings applied under traffic, with reads, interrupt writes, clears and realigns between them
+        plan = [(-10, [0, 0, 0], 20)]
+
+        def apply_group(k, p, full=False):
+            s.at(k, p)
+            latency, delays = plan[-1][2], list(plan[-1][1])
+            if full or rng.random() < 0.4:
+                latency = pick(8, 60) if rng.random() < 0.7 else pick(8, 500)
+                s.write(G_L1_LATENCY, latency)
+            if full or rng.random() < 0.4:
+                s.write(G_BUSY, pick(0, events))
+            if full or rng.random() < 0.2:
+                s.write(G_LINK, pick(1, 4) | pick(1, 4) << 4)
+            if full:
+                s.write(G_BCR, s.bcr_delay)
+            for m in range(n):
+                if full or rng.random() < 0.5:
+                    delays[m] = pick(0, 6)
+                    s.write(page(m, 0x00), mode_word(pick(0, 2) if not full else pick(1, 2), delays[m]))
+                if full or rng.random() < 0.3:
+                    low = rng.random() < 0.6
+                    for w in range(12):
+                        value = int(rng.integers(0, 1 << 32)) & em.THRESHOLD_MASK
+                        s.write(page(m, 0x40 + 4 * w), value & 0x0F0F0F0F if low else value)
+            s.apply()
+            plan.append((s.cursor // CYCLES + 1, delays, latency))
+
+        apply_group(1, 0, full=True)
+        s.write(IRQ_ENABLE, FULL)
+        k = 5
+        while k < end:
+            k = max(k + pick(5, 60), s.cursor // CYCLES + 1)
+            if k >= end:
+                break
+            if reset_k is not None and k >= reset_k - 15 and plan[-1][0] < reset_k:
+                k = reset_k + 3
+                plan.append((k, [0, 0, 0], 100))
+                apply_group(k, pick(0, 8), full=True)
+                continue
+            s.at(k, pick(0, 8))
+            choice = rng.random()
+            if choice < 0.5:
+                stress_reads(s, pick(2, 8))
+            elif choice < 0.75:
+                apply_group(k, pick(0, 8))
+            elif choice < 0.87:
+                s.write(IRQ_STATUS, FULL if rng.random() < 0.5 else int(rng.integers(0, 1 << 32)))
+                s.read(IRQ_STATUS)
+                if rng.random() < 0.3:
+                    s.write(IRQ_ENABLE, int(rng.integers(0, 1 << 32)))
+            elif choice < 0.94:
+                s.write(CTRL, 1 << 8)
+                stress_reads(s, 2)
+            else:
+                s.write(CTRL, pick(1, 7))
+                s.read(STATUS)
+
+        # Link frames at random phases, with runs of bad CRCs that may lose the lock
+        source = shower_source(s)
+        bad = {m: set() for m in range(n)}
+        for m in range(n):
+            for _ in range(pick(2, 6)):
+                first = pick(50, end)
+                bad[m].update(range(first, first + pick(1, 6)))
+        index = 0
+        for k in range(-1, length + 10):
+            while index + 1 < len(plan) and plan[index + 1][0] <= k + plan[index][2] + 2:
+                index += 1
+            delays = plan[index][1]
+            for m in range(n):
+                if rng.random() < 0.02:
+                    continue
+                p = pick(0, 2)
+                gaps = 1 << pick(0, 5) if rng.random() < 0.2 else 0
+                flip = 0x24 if k in bad[m] else 0
+                s.frame(k, p, m, source(k, m), delay=delays[m], gaps=gaps, crc_flip=flip)
+
+        for k in range(10, length, 7):
+            s.busy(k)
+        for k in range(10, length, 11):
+            s.irq(k)
+        s.at(length + 140, 0)
+        s.counters()
+        s.command("Q", length + 160)
+    return case
+
+
+def case_stress_ready_toggle(s):
+    quick_setup(s, modes={0: mode_word(1), 1: mode_word(2, 1), 2: mode_word(2)}, thresholds=standard_thresholds(s))
+    s.stream(-1, 700, range(s.n_modules), shower_source(s), delays=[0, 1, 0])
+    for k in range(20, 540, 2):
+        s.l1a(k, k % 9)
+    for k in range(23, 540, 6):
+        s.l1a(k, 8)
+
+    # One low and one high, two low and one high, one low and two high, then two and two
+    toggle_ready(s, CYCLES * 20, CYCLES * 160, 1, 1)
+    toggle_ready(s, CYCLES * 160, CYCLES * 300, 2, 1)
+    toggle_ready(s, CYCLES * 300, CYCLES * 440, 1, 2)
+    toggle_ready(s, CYCLES * 440, CYCLES * 560 + 1, 2, 2)
+    s.ready(560, 3, 0)
+    for k in range(20, 680, 5):
+        s.busy(k)
+    for k in (100, 250, 400, 550):
+        s.at(k, k % 9)
+        s.read(STATUS)
+        s.read(COUNTER["MISS"])
+    s.at(685, 0)
+    s.counters()
+    s.command("Q", 700)
+
+
+def case_stress_busy(s):
+    events = s.events
+    quick_setup(s, busy=0, modes={0: mode_word(1), 1: mode_word(2), 2: mode_word(2, 2)})
+    s.stream(-1, 560, range(s.n_modules), shower_source(s), delays=[0, 0, 2])
+
+    # Level 0 first, then EVENTS, 1, EVENTS - 1, half, 0 and EVENTS, each applied under traffic in another phase
+    for i, level in enumerate([events, 1, events - 1, events // 2, 0, events]):
+        s.settings(40 + 60 * i, (2 * i + 1) % 9, busy=level)
+    for i in range(6):
+        k = 15 + 60 * i
+        s.ready(k, i % 9, 100)
+        for j in range(events + 6):
+            s.l1a(k + 2 + j, (j + i) % 9)
+        s.ready(k + events + 12, (i + 4) % 9, 0)
+    for k in range(2, 540):
+        s.busy(k)
+    for k in range(5, 530, 3):
+        s.at(k, k % 9)
+        s.read(STATUS)
+
+    # Out-of-range levels are refused
+    s.at(531, 0)
+    s.write(G_BUSY, events + 1)
+    s.write(G_BUSY, 0x3F)
+    s.read(G_BUSY)
+    s.read(0x06C)
+    s.at(540, 0)
+    s.counters()
+    s.command("Q", 560)
+
+
+def case_stress_apply_queue(s):
+    rng = s.rng
+    quick_setup(s, modes={0: mode_word(2), 1: mode_word(1), 2: mode_word(2, 1)})
+    s.stream(-1, 560, range(s.n_modules), shower_source(s), delays=[0, 0, 1])
+
+    # A second APPLY in each cycle after the first, with shadow writes and reads queued behind it
+    for j in range(1, 12):
+        k = 20 + 8 * j
+        s.at(k, 0)
+        s.apply()
+        s.at(k, 1 + j)
+        s.apply()
+        s.write(page(0, 0x00), mode_word(int(rng.integers(1, 3))))
+        s.read(APPLY_STATUS)
+        s.read(page(0, 0x80))
+        s.write(page(2, 0x40 + 4 * (j % 12)), int(rng.integers(0, 1 << 32)) & em.THRESHOLD_MASK)
+        s.read(COUNTER["L1A"])
+        s.write(G_BUSY, int(rng.integers(0, s.events + 1)))
+        s.apply()
+        s.read(APPLY_STATUS)
+        s.read(0x06C)
+        for jj in range(4):
+            s.l1a(k + jj, (j + 3 * jj) % 9)
+
+    # L1_LATENCY changed under an L1A in every crossing
+    for i, latency in enumerate((300, 8, 500, 40, 9)):
+        s.settings(130 + 20 * i, 4 + i, latency=latency, modes={1: mode_word(int(rng.integers(0, 3)))})
+        s.read(0x060)
+    for k in range(125, 235):
+        s.l1a(k, (k * 4) % 9)
+    s.ready(140, 0, 60, 9)
+    s.ready(200, 0, 0)
+
+    # An APPLY access next to a relock boundary, which moves the apply to the boundary after it
+    for i, p in enumerate((0, 1, 2, 3, 4)):
+        k = 260 + 25 * i
+        s.relock(k, 3 + i % 2)
+        s.at(k, p)
+        s.write(page(1, 0x00), mode_word(int(rng.integers(0, 3))))
+        s.apply()
+        s.write(page(0, 0x00), mode_word(int(rng.integers(1, 3))))
+        s.read(APPLY_STATUS)
+        s.read(page(1, 0x80))
+        for kk in (k - 1, k + 1, k + 3, k + 6):
+            s.l1a(kk, 6)
+
+    # A reset, then an APPLY and shadow writes while the timer is stopped
+    reset = 400
+    s.command("X", reset, 2, 3)
+    s.at(reset, 5)
+    s.write(G_L1_LATENCY, 12)
+    s.apply()
+    s.write(page(0, 0x00), mode_word(1))
+    s.write(G_L1_LATENCY, 30)
+    s.read(APPLY_STATUS)
+    s.read(0x060)
+    s.read(page(0, 0x00))
+    s.apply()
+    s.read(APPLY_STATUS)
+    for k in range(reset + 1, reset + 60, 2):
+        s.l1a(k, 3)
+    s.at(reset + 120, 0)
+    s.counters()
+    s.read(0x060)
+    s.read(page(0, 0x80))
+    s.command("Q", reset + 140)
+
+
+def bx_plan(length, bcrs):
+    """BX of every crossing for BCR pins (k, p, delay) on a timer that neither relocks nor resets."""
+    zero = set()
+    for k, p, delay in bcrs:
+        taken = (CYCLES * k + p + 1) // CYCLES
+        zero.add(taken + 1 + delay)
+    bx = [0]
+    for k in range(1, length):
+        bx.append(0 if k in zero else (0 if bx[-1] >= vm.BX_MAX else bx[-1] + 1))
+    return bx
+
+
+def case_stress_bcr(s):
+    rng = s.rng
+    delays = [0, 3, 6]
+    quick_setup(s, modes={0: mode_word(1, 0), 1: mode_word(2, 3), 2: mode_word(2, 6)},
+                thresholds=standard_thresholds(s))
+    length = 620
+
+    # A BCR with the first strobe, then one in every phase with every delay, some of them in flight together
+    bcrs = [(-1, 8, 0)]
+    k, delay = 20, 0
+    for i in range(16):
+        delay = (7 * i + 3) % 16
+        s.settings(k, 0, bcr=delay)
+        for j in range(3):
+            bcrs.append((k + 5 + 4 * j, (3 * i + j) % 9, delay))
+        if i % 4 == 3:
+            bcrs.append((k + 5 + 4 * 2 + 1, (i + 5) % 9, delay))
+        k += 36
+    for k, p, _ in bcrs:
+        s.command("B", k, p)
+    bx = bx_plan(length + 20, bcrs)
+    source = shower_source(s)
+    for k in range(-1, length):
+        for m in range(s.n_modules):
+            target = k + 1 + delays[m]
+            s.frame(k, 1, m, source(k, m), bx=bx[target] if 0 <= target < len(bx) else 0)
+    for k in range(25, length - 150):
+        if rng.random() < 0.5:
+            s.l1a(k, int(rng.integers(0, 9)))
+    s.at(length - 15, 0)
+    s.counters()
+    s.command("Q", length)
+
+
+def case_stress_strobes(s):
+    quick_setup(s, latency=16, modes={0: mode_word(2), 1: mode_word(1), 2: mode_word(2, 2)})
+    s.stream(-1, 500, range(s.n_modules), shower_source(s), delays=[0, 0, 2])
+    s.at(3, 0)
+    s.write(IRQ_ENABLE, em.IRQ_STROBE)
+
+    # A strobe error in every phase, two in one crossing, and three in one phase with good strobes between them
+    for p in range(8):
+        s.command("S", 30 + 3 * p, p)
+    s.command("S", 60, 2)
+    s.command("S", 60, 6)
+    for j in range(3):
+        s.command("S", 70 + j, 5)
+    # Two in one phase, a good strobe, then two more in that phase
+    s.command("S", 80, 4)
+    s.command("N", 81)
+    s.command("S", 81, 4)
+    s.command("S", 83, 4)
+    s.command("N", 84)
+    s.command("S", 84, 4)
+    for k in range(30, 90, 2):
+        s.l1a(k, (k * 2) % 9)
+    for k in (50, 65, 75, 90):
+        s.at(k, 1)
+        s.read(COUNTER["STROBE_ERR"])
+        s.read(IRQ_STATUS)
+        s.read(STATUS)
+        s.irq(k)
+    s.at(91, 0)
+    s.write(IRQ_STATUS, em.IRQ_STROBE)
+    s.irq(95)
+
+    # Relocks in phases 3 and 4, with an L1A in every crossing around them
+    for i, k in enumerate((120, 160, 200, 240)):
+        s.relock(k, 3 + i % 2)
+        for kk in range(k - 4, k + 8):
+            s.l1a(kk, (kk + i) % 9)
+        s.at(k + 10, 0)
+        s.read(COUNTER["STROBE_ERR"])
+        s.read(COUNTER["RELOCK_CUT"])
+        s.read(STATUS)
+
+    # A relock with a BCR in its short crossing and a realign in the crossing after
+    s.relock(300, 3)
+    s.command("B", 300, 2)
+    s.at(301, 2)
+    s.write(CTRL, 1 << 1)
+    for kk in range(296, 312):
+        s.l1a(kk, 7)
+    s.at(330, 0)
+    s.counters()
+    for k in range(340, 480, 6):
+        s.l1a(k, 4)
+    s.at(485, 0)
+    s.counters()
+    s.command("Q", 500)
+
+
+def case_stress_error_counts(s):
+    # Every module off, so every packet is three words and the store never fills
+    quick_setup(s, latency=8, modes={m: mode_word(0) for m in range(s.n_modules)})
+    s.at(3, 0)
+    s.write(IRQ_ENABLE, em.IRQ_STROBE | em.IRQ_L1A_ERR)
+    last = 8600
+
+    # A strobe error in every phase but 8 and an L1A on the pin in every cycle
+    for k in range(10, last):
+        for p in range(8):
+            s.command("S", k, p)
+        for p in range(9):
+            s.l1a(k, p)
+
+    # A clear in a cycle with a strobe error and an L1A error, both of them lost
+    s.at(200, 4)
+    s.write(CTRL, 1 << 8)
+    for name in ("L1A", "L1A_ERR", "STROBE_ERR"):
+        s.read(COUNTER[name])
+    for k in (4000, 8380, 8400, 8500, last + 5):
+        s.at(k, 0)
+        for name in ("L1A", "MISS", "L1A_ERR", "STROBE_ERR"):
+            s.read(COUNTER[name])
+        s.read(EVENT_COUNT)
+    s.irq(5000)
+    s.at(last + 10, 0)
+    s.counters()
+    s.command("Q", last + 20)
+
+
+def case_stress_crossing_wrap(s):
+    wrap = em.CROSSING_MASK + 1
+    quick_setup(s, latency=8, modes={0: mode_word(1), 1: mode_word(2, 3), 2: mode_word(2, 6)},
+                thresholds=standard_thresholds(s))
+    source = shower_source(s)
+    for first, last in ((-1, 120), (wrap - 60, wrap + 180)):
+        s.stream(first, last, range(s.n_modules), source, delays=[0, 3, 6])
+
+    # A stall with an L1A in every crossing for almost a whole crossing count, so MISS and L1A saturate later
+    s.ready(40, 0, 100)
+    s.ready(wrap - 200, 0, 0)
+    for k in range(20, wrap - 200):
+        s.l1a(k, 4)
+
+    # X wraps with the crossing counter at L1_LATENCY 8, then X alone at 500
+    for k in range(wrap - 10, wrap + 25):
+        s.l1a(k, (2 * k) % 8)
+    s.settings(wrap + 100, 3, latency=500)
+    for k in range(wrap + 485, wrap + 525):
+        s.l1a(k, (4 * k) % 8)
+
+    # A second stall with L1As, then the drain
+    s.ready(wrap + 535, 0, 100)
+    for k in range(wrap + 535, wrap + 900):
+        s.l1a(k, 1)
+    s.ready(wrap + 900, 0, 0)
+    for k in (30000, wrap - 210, wrap + 60, wrap + 530, wrap + 905):
+        s.at(k, 0)
+        for name in ("L1A", "MISS", "L1A_ERR"):
+            s.read(COUNTER[name])
+        s.read(STATUS)
+        s.read(EVENT_COUNT)
+    s.at(wrap + 1080, 0)
+    s.counters()
+    s.command("Q", wrap + 1100)
+
+
+CASES.update({
+    "stress_mix_a": (3, 32, 101, stress_mix(4000)),
+    "stress_mix_b": (3, 32, 102, stress_mix(4000, reset_share=0.55)),
+    "stress_mix_c": (3, 32, 103, stress_mix(6000)),
+    "stress_mix_m1_e4": (1, 4, 104, stress_mix(4000, reset_share=0.4)),
+    "stress_mix_m2_e8": (2, 8, 105, stress_mix(4000)),
+    "stress_mix_m3_e8": (3, 8, 106, stress_mix(4000, reset_share=0.7)),
+    "stress_mix_m3_e16": (3, 16, 107, stress_mix(4000)),
+    "stress_ready_toggle": (3, 32, 108, case_stress_ready_toggle),
+    "stress_busy_e4": (3, 4, 109, case_stress_busy),
+    "stress_busy_e32": (3, 32, 110, case_stress_busy),
+    "stress_apply_queue": (3, 32, 111, case_stress_apply_queue),
+    "stress_bcr": (3, 32, 112, case_stress_bcr),
+    "stress_strobes": (3, 32, 113, case_stress_strobes),
+    "stress_error_counts_m1_e4": (1, 4, 114, case_stress_error_counts),
+    "stress_crossing_wrap": (3, 32, 115, case_stress_crossing_wrap),
+})
+
 # UTILIZATION WINDOWS
 def windows(model, minimum=60):
     """Stretches of a backlog, from the first valid word to the end, long enough to measure throughput."""
