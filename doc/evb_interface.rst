@@ -163,7 +163,7 @@ The L1A is accepted when the store occupancy in cycle s is below ``EVENTS``, and
 - A missed event counts on ``MISS`` and sets ``IRQ_STATUS.MISS``, and it increments the miss field (8 bits, saturating at 255). The miss field goes into the header of the next accepted event and is then cleared.
 
 ``L1A`` counts every valid L1A, accepted or missed, and not the L1A errors.
-``L1A``, ``MISS`` and ``L1A_ERR`` count in cycle s, so a read whose setup phase is in cycle s + 1 or later sees them.
+``L1A``, ``MISS`` and ``L1A_ERR`` count in cycle s, and the event counter increments in cycle s, so a read of these or of ``EVENT_COUNT`` whose setup phase is in cycle s + 1 or later sees the new value.
 The occupancy is the number of accepted events whose packet has not yet been read completely from the store (see Readout).
 ``o_busy`` is high in cycle t + 1 when the occupancy in cycle t is at or above the ``BUSY_LEVEL`` active in cycle t.
 
@@ -389,6 +389,7 @@ Global registers
 
 The interrupt bits are set by their events and cleared by writing 1, and an event in the same cycle as the clear leaves the bit set.
 ``STROBE`` is set by a strobe error, lock loss and CRC error by the aligner events of the Veronica-AE interface specification, section Alignment, and ``SEU`` by any SEU count.
+A strobe error on the pin in cycle t counts on ``STROBE_ERR`` and sets ``IRQ_STATUS.STROBE`` in cycle t + 1, where the timer samples it, so a read whose setup phase is in cycle t + 2 or later sees it.
 ``RELOCK_CUT`` counts each cut copy in cycle P1 + 10.
 ``IRQ_ENABLE`` stores only the bits of modules that exist.
 
