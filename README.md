@@ -329,7 +329,7 @@ It has the macro's pins, gives the word in the cycle after its read, writes the 
 From a start with every flop at X the netlist leaves reset with every control output known, `o_ro_valid` low and `o_ro_data` at zero, with the inputs held and with random inputs (gate:evb_reset_held, gate:evb_reset_random, 200 cycles after reset each), and no macro sees an unknown enable, write enable or address after reset.
 With its flops started at 0 or 1 it passes the `l1a_flood` case against the reference model (gate:evb_case_l1a_flood, 7 min 17 s of simulation).
 That case has raw and zero-suppressed modules, an L1A in every crossing while `i_ro_ready` is low until the store is full, 73 misses, then a drain under random backpressure, and the testbench compared 47 packets word for word with every CRC checked, 1,729 words at 100.0% of the ready cycles in the drain window, 28 APB results and completion cycles and 123 `o_irq` and `o_busy` levels.
-We also ran `packet_sizes` by hand on the same netlist (`dv/gate/run_gate.py --block evb --case packet_sizes`), and it passes with 49 packets and 258 APB results.
+We also ran two more cases by hand on the same netlist (`dv/gate/run_gate.py --block evb --case name`), and both pass: `packet_sizes`, twelve combinations of modes and the 45-word packet, with 49 packets and 258 APB results, and `reset_mid_packet`, a reset while a packet is on the stream, with 20 packets, one of them cut by the reset.
 A copy of the macro model changed by hand to write the OR, as the PDK's view does, fails `l1a_flood` from its first packet.
 The case was not run with the flops started at X, and no routed netlist has been simulated (`weakness:evb-gate`).
 
