@@ -73,7 +73,8 @@ This keeps the lines independent of whether ``o_irq`` follows the interrupt bits
 
 RAM words that the testbench leaves unknown (``M`` or the random start) and words written in the first cycle of a reset are unknown to the model.
 The model stops with an error when a packet needs one, so every case reads only rows written since the start.
-A relock that cuts a ring write is placed after the first 512 crossings, so the row keeps a known older tag.
+The checks of a row whose write a relock cut read only its word 11, which holds the cut mark, so such a relock may fall in the first 512 crossings after an ``M`` fill.
+For ``relock_first_pass`` and ``reset_stale_row`` the generator finds the cut rows from a timer pass and stops when a module row or BX word read from a cut row is neither stale nor BX bad in the model, or when a copy that starts at such a relock is not cut.
 
 The generator leaves out the frames whose crossing is ended by a relock boundary, because the specification does not say whether the flush discards that crossing's captured frame.
 
@@ -118,6 +119,12 @@ Cases
    * - ``relock_cuts``
      - 3/32
      - relock boundaries at P1 + 1 to P1 + 8 of a copy and so also at P + 1 to P + 3 of ring row writes, with later L1As that read the cut rows and their BX words
+   * - ``relock_first_pass``
+     - 3/32
+     - ``M`` fill and the relocks of ``relock_cuts`` within the first 300 crossings, so six row writes over unknown RAM are cut (three by the relock and three by the regular strobes' relock three crossings later), with L1As whose row X or module row (delays 0, 6 and 2) is a cut row and one L1A sampled in each cut crossing
+   * - ``reset_stale_row``
+     - 3/32
+     - frames into rows 0 to 478, a reset, and in the new run relocks at P + 1, P + 2 and P + 3 of the writes of rows 150, 290 and 430, which hold the same tag from the run before the reset. The L1As whose row X or module row (delays 0, 6 and 3) is such a row must give BX bad or stale, and the L1A sampled in each cut crossing a header-only packet with the relock flag
    * - ``ram_errors``
      - 3/32
      - single and double-bit errors in ring words (data, check bits, word 10 and the tag word), in the BX word of row X, and in stored header, length, code and trailer words held back by a stall
@@ -151,9 +158,9 @@ Cases
    * - ``bx_wrap``
      - 3/32
      - 3,704 crossings without a BCR and few L1As, most of them with X next to the wrap of the BX from 3563 to 0, delays 0, 3 and 6, and module 1 swapping the frame BX of the crossings on both sides of the wrap
-   * - ``register_edges_m1``, ``register_edges_m2``
-     - 1/32, 2/32
-     - reads and writes of the pages of missing modules up to 0xF00, of every unmapped word of the existing pages and of the global space, addresses with bits 1:0 set, error writes that complete at once while an apply is pending, and every register read back afterwards
+   * - ``register_edges_m1``, ``register_edges_m2``, ``register_edges_m3``
+     - 1/32, 2/32, 3/32
+     - reads and writes of the pages of missing modules up to 0xF00 (page 3 at every register offset and at 0x70 and 0x74), of every unmapped word of the existing pages and of the global space, addresses with bits 1:0 set, error writes that complete at once while an apply is pending, and every register read back afterwards
    * - ``long_100k``
      - 3/32
      - 100,000 crossings with L1As at 1 in 40 on average and bursts past the store depth, random backpressure with long stalls, a BCR, a link loss, a realign, a relock and an ``L1_LATENCY`` change, with ``G`` windows; about a minute to generate

@@ -400,6 +400,151 @@ def case_relock_cuts(s):
     s.command("Q", warm + 262)
 
 
+# CUT ROWS
+def crossing_starts(s, stop):
+    """First cycle of every (epoch, crossing) and the crossings that a relock ends, from a timer pass."""
+    crossing_at, _, ends = timeline(s.commands, stop, s.bcr_delay)
+    starts = {}
+    for t in sorted(crossing_at):
+        starts.setdefault(crossing_at[t], t)
+    return starts, ends
+
+
+def cut_rows(s, stop):
+    """(epoch, row a, relock boundary F) of every row write that a relock cuts."""
+    starts, ends = crossing_starts(s, stop)
+    found = []
+    for (epoch, c), event in sorted(ends.items()):
+        if event != "relock" or c < 1:
+            continue
+        end = starts[(epoch, c + 1)]
+        if end - starts[(epoch, c)] < em.SUB_ROWS:
+            found.append((epoch, c - 1, end))
+    return found
+
+
+def l1a_sampled(s, cycle):
+    pin = cycle - 1
+    s.l1a(pin // CYCLES, pin % CYCLES)
+
+
+def hit_cut_rows(s, stop, latency, delays):
+    """L1As whose row X or module rows are cut rows, and one sampled in each cut crossing."""
+    starts, _ = crossing_starts(s, stop)
+    taken = set()
+    targets = []
+    for epoch, a, relock in cut_rows(s, stop):
+        # Sampled in the last cycle of crossing a + 1, so its copy starts at the relock
+        if (epoch, a + 1) in taken or a + 1 < latency:
+            raise ValueError("cut crossing %d has no free L1A after the start" % (a + 1))
+        taken.add((epoch, a + 1))
+        l1a_sampled(s, relock - 1)
+        for x in sorted({a} | {a + 1 + d for d in delays}):
+            c = x + latency
+            if (epoch, c) in taken or (epoch, c + 1) not in starts:
+                raise ValueError("the L1A for row X %d of cut row %d has no crossing of its own" % (x, a))
+            taken.add((epoch, c))
+            first = starts[(epoch, c)]
+            l1a_sampled(s, first + min(4, starts[(epoch, c + 1)] - first - 1))
+            targets.append((epoch, x))
+    return targets
+
+
+def cut_row_check(s, stop, targets):
+    """Every read of a cut row is stale or BX bad, and every copy starting at a cut relock is cut."""
+    crossing_at, _, _ = timeline(s.commands, stop, s.bcr_delay)
+    cut = {(epoch, a & em.CROSSING_MASK): relock for epoch, a, relock in cut_rows(s, stop)}
+    relocks = set(cut.values())
+    wanted = {(epoch, x & em.CROSSING_MASK) for epoch, x in targets}
+
+    def check(model, expect):
+        rows = bx_words = at_relock = 0
+        found = set()
+        for seen in model.seen:
+            copy = seen.copy
+            if seen.state == 2 or copy.before:
+                continue
+            if copy.p1 in relocks:
+                if len(seen.words) != 3 or not seen.words[1] & 2:
+                    raise ValueError("event %d starts at a relock that cuts a row write and is not cut" % copy.event)
+                at_relock += 1
+                continue
+            if copy.cut:
+                continue
+            epoch = crossing_at[copy.p1][0]
+            header, subs = em.packet_flags(seen.words)
+            if (epoch, copy.x) in cut:
+                bx_words += 1
+                if not header & 4:
+                    raise ValueError("event %d: row X %d was cut, and the BX is not bad" % (copy.event, copy.x))
+            for m, word in subs.items():
+                row = (copy.x - 1 - copy.settings.delay(m)) & em.CROSSING_MASK
+                if (epoch, row) in cut:
+                    rows += 1
+                    if not word & em.FLAG_STALE:
+                        raise ValueError("event %d: module %d reads cut row %d, which is not stale" % (
+                            copy.event, m, row))
+            found.add((epoch, copy.x))
+        if wanted - found or at_relock != len(cut):
+            raise ValueError("%d target copies missing, %d of %d copies at a cut relock seen" % (
+                len(wanted - found), at_relock, len(cut)))
+        return "%d cut rows: %d module reads stale, %d BX words bad, %d copies cut at the relock" % (
+            len(cut), rows, bx_words, at_relock)
+    return check
+
+
+def case_reset_stale_row(s):
+    latency, delays = 20, [0, 6, 3]
+    modes = {0: mode_word(1, 0), 1: mode_word(2, 6), 2: mode_word(1, 3)}
+    thresholds = standard_thresholds(s)
+    reset_at, last = 480, 980
+    stop = CYCLES * (last + 1)
+    quick_setup(s, latency=latency, modes=modes, thresholds=thresholds)
+    s.stream(-1, last + 10, range(s.n_modules), shower_source(s), delays=delays)
+    for k in range(30, reset_at - 10, 25):
+        s.l1a(k, 5)
+
+    # A reset once rows 0 to 478 hold frames, the same settings after it
+    s.command("X", reset_at, 3, 5)
+    s.settings(reset_at + 2, 0, latency=latency, modes=modes, thresholds=thresholds)
+
+    # Relocks at P + 1, P + 2 and P + 3 of the writes of rows 150, 290 and 430 of the new run
+    for a, phase in ((150, 0), (290, 1), (430, 2)):
+        starts, _ = crossing_starts(s, stop)
+        boundary = starts[(1, a + 1)]
+        if boundary % CYCLES:
+            raise ValueError("crossing %d of the new run does not start at phase 0" % (a + 1))
+        s.relock(boundary // CYCLES, phase)
+    targets = hit_cut_rows(s, stop, latency, delays)
+    for k in range(reset_at + 30, reset_at + 140, 9):
+        s.l1a(k, 2)
+    s.require(cut_row_check(s, stop, targets))
+    s.at(last - 8, 0)
+    s.counters()
+    s.command("Q", last)
+
+
+def case_relock_first_pass(s):
+    latency, delays = 12, [0, 6, 2]
+    s.command("M", int(s.rng.integers(1, 1 << 31)))
+    quick_setup(s, latency=latency, modes={0: mode_word(1), 1: mode_word(2, 6), 2: mode_word(2, 2)},
+                thresholds=standard_thresholds(s))
+    last = 330
+    stop = CYCLES * (last + 1)
+    s.stream(-1, last + 10, range(s.n_modules), shower_source(s), delays=delays)
+
+    # Relocks at P1 + 1 to P1 + 8, so at P + 1 to P + 3 of a row write and of the row write three crossings on
+    for j in range(1, 9):
+        k = 20 + 30 * j
+        s.l1a(k - 1, 4)
+        s.relock(k, j - 1)
+    targets = hit_cut_rows(s, stop, latency, delays)
+    s.require(cut_row_check(s, stop, targets))
+    s.at(last - 10, 0)
+    s.counters()
+    s.command("Q", last)
+
+
 def case_ram_errors(s):
     quick_setup(s, latency=30, modes={m: mode_word(1) for m in range(3)})
     s.stream(-1, 400, range(s.n_modules), constant_source(0x21))
@@ -853,7 +998,7 @@ def case_register_edges(s):
     # Pages of missing modules, every register on the first ones
     s.at(10, 0)
     for m in range(n, 15):
-        for offset in page_offsets if m < 3 else (0x00, 0x04, 0x40, 0x80, 0xC0, 0xF0, 0xFC):
+        for offset in page_offsets + [0x70, 0x74] if m < 4 else (0x00, 0x04, 0x40, 0x70, 0x80, 0xC0, 0xF0, 0xFC):
             s.read(page(m, offset))
             s.write(page(m, offset), 0x00000011 if offset == 0x00 else 0x01010101)
 
@@ -912,6 +1057,8 @@ CASES = {
     "packet_sizes": (3, 32, 10, case_packet_sizes),
     "apply_traffic": (3, 32, 11, case_apply_traffic),
     "relock_cuts": (3, 32, 12, case_relock_cuts),
+    "relock_first_pass": (3, 32, 41, case_relock_first_pass),
+    "reset_stale_row": (3, 32, 42, case_reset_stale_row),
     "ram_errors": (3, 32, 13, case_ram_errors),
     "link_bx": (3, 32, 14, case_link_bx),
     "l1a_errors": (3, 32, 15, case_l1a_errors),
@@ -926,6 +1073,7 @@ CASES = {
     "link_counts": (3, 32, 25, case_link_counts),
     "register_edges_m1": (1, 32, 26, case_register_edges),
     "register_edges_m2": (2, 32, 27, case_register_edges),
+    "register_edges_m3": (3, 32, 43, case_register_edges),
     "long_100k": (3, 32, 21, case_long),
 }
 

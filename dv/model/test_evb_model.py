@@ -379,3 +379,27 @@ def test_cut_row_is_stale_and_its_bx_bad_and_counts_only_a_double_bit_error():
     assert model.counters["RING_CORR"] == 0 and model.counters["RING_UNCORR"] == 1
     assert [model.module_counters[m]["BX_MISMATCH"] for m in range(3)] == [1, 1, 1]
 
+
+def test_reset_stale_row_reads_the_old_run_without_the_mark(monkeypatch):
+    scenario, model, _ = gen.build("reset_stale_row")
+    assert scenario.results[0].startswith("3 cut rows: 9 module reads stale, 3 BX words bad, 3 copies cut")
+    assert [row for _, row in model.marks] == [150, 290, 430]
+    monkeypatch.setattr(em.Model, "cut_mark", lambda self, t, arrival: None)
+    with pytest.raises(ValueError, match="BX is not bad|not stale"):
+        gen.build("reset_stale_row")
+
+
+def test_first_pass_relocks_need_no_known_ring_words():
+    scenario, model, _ = gen.build("relock_first_pass")
+    assert any(c[0] == "M" for c in scenario.commands)
+    assert len(model.marks) == 6 and all(t < em.CYCLES * em.RING_ROWS for t, _ in model.marks)
+    assert scenario.results[0].startswith("6 cut rows: 18 module reads stale, 6 BX words bad")
+
+
+def test_register_edges_m3_reads_page_3_and_the_word_past_the_thresholds():
+    scenario, model, expect = gen.build("register_edges_m3")
+    reads = {c[3] for c in scenario.commands if c[0] == "R"}
+    assert {gen.page(3, offset) for offset in (0x00, 0x40, 0x6C, 0x70, 0x80, 0xC0, 0xEC, 0xF0, 0xFC)} <= reads
+    assert {gen.page(m, 0x70) for m in range(4)} <= reads
+    writes = {c[3] for c in scenario.commands if c[0] == "W"}
+    assert gen.page(3, 0x00) in writes and gen.page(3, 0x40) in writes
