@@ -190,8 +190,8 @@ The review showed the faults below, and each fix is in the specification of the 
    * - EB-5
      - A relock cuts the crossing while an event's ring reads or a row write are under way. The descriptor stays queued and the readout sends stale slot contents or a half-written row.
      - medium
-     - Every descriptor has a copied bit that the readout waits for. A copy cut by a relock gives a header-only packet with the relock flag, and the row tag is written last, so a cut row fails its check.
-     - ``evb:relock_cuts``, ``unit:evb_ring``, ``unit:evb_pack``, ``formal:evb_stream``
+     - Every descriptor has a copied bit that the readout waits for. A copy cut by a relock gives a header-only packet with the relock flag. The row tag is written last, and a relock that cuts a row write has the ring write the row's tag word again with a cut mark four cycles later, so a cut row fails its check even when it holds words of a run before a reset. The copy that starts at such a relock is cut as well, which frees the port cycle for the mark.
+     - ``evb:relock_cuts``, ``evb:relock_first_pass``, ``evb:reset_stale_row``, ``unit:evb_ring``, ``unit:evb_pack``, ``formal:evb_stream``
 
 A code review of the event buffer's RTL, with its specification at hand, added the EC-rows.
 

@@ -275,7 +275,7 @@ It has its own links, timer, APB port and counters, and it shares the concentrat
 ```
 
 - One aligner per module, with a capture register and a write register per module, so a frame that completes while its row is still being written never mixes with the next one.
-- A latency ring of 512 crossings in nine one-port SECDED macros (fakeram7_2048x39 in synthesis), written in phases 0 to 3 with the tag word last, read in phases 4 to 8, with module delays 0 to 6, a tag and start check per row and single-bit correction.
+- A latency ring of 512 crossings in nine one-port SECDED macros (fakeram7_2048x39 in synthesis), written in phases 0 to 3 with the tag word last, read in phases 4 to 8, with module delays 0 to 6, a tag and start check per row and single-bit correction. A relock that cuts a row write marks the row's tag word, so a cut row is never mixed with words of an earlier run.
 - L1A latency 8 to 500 crossings, a 24-bit event counter, misses counted and reported in the next header, L1A errors counted, and `o_busy` at a programmable store occupancy.
 - One event copied per crossing on its own cycle count, with the settings of one crossing: off, raw or zero-suppressed (code above a per-cell threshold) per module, 7-bit codes packed continuously, a CRC-32 computed by the copy and stored with the packet, and a header-only packet when a relock cuts the copy.
 - An event store of ten word-interleaved macros for EVENTS packets of up to 45 words, and a readout that takes framing and length from the triplicated descriptor, sends a double-bit word as zero and keeps at least 95% of cycles busy under ready.
