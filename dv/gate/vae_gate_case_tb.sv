@@ -195,6 +195,8 @@ module vae_gate_case_tb #(
   endfunction
 
   function automatic int to_int(string token, string what, int line);
+    string digits;
+    int value;
     bit good;
     good = token.len() != 0;
     for (int i = 0; i < token.len(); i++)
@@ -204,7 +206,12 @@ module vae_gate_case_tb #(
       bad_field = 1'b1;
       return 0;
     end
-    return token.atoi();
+
+    // Icarus reads a signed string as 0, so the sign is taken off first.
+    if (token[0] != "-") return token.atoi();
+    digits = token.substr(1, token.len() - 1);
+    value = digits.atoi();
+    return -value;
   endfunction
 
   function automatic logic [63:0] to_hex(string token, string what, int line);
