@@ -41,7 +41,7 @@ IRQ_LOCK_LOSS, IRQ_CRC_ERR, IRQ_BX_MISMATCH = 8, 12, 16  # lowest bit of each pe
 GLOBAL_COUNTERS = ["L1A", "MISS", "L1A_ERR", "RING_CORR", "RING_UNCORR", "STORE_CORR", "STORE_UNCORR", "SEU",
                    "STROBE_ERR", "RELOCK_CUT"]
 MODULE_COUNTERS = {0xF0: "SEU", 0xF4: "CRC_ERR", 0xF8: "BX_MISMATCH", 0xFC: "LOCK_LOSS"}
-GLOBAL_IRQ = {"L1A_ERR": IRQ_L1A_ERR, "MISS": IRQ_MISS, "RING_UNCORR": IRQ_RING_UNCORR,
+GLOBAL_IRQ = {"STROBE_ERR": IRQ_STROBE, "L1A_ERR": IRQ_L1A_ERR, "MISS": IRQ_MISS, "RING_UNCORR": IRQ_RING_UNCORR,
               "STORE_UNCORR": IRQ_STORE_UNCORR, "SEU": IRQ_SEU}
 MODULE_IRQ = {"LOCK_LOSS": IRQ_LOCK_LOSS, "CRC_ERR": IRQ_CRC_ERR, "BX_MISMATCH": IRQ_BX_MISMATCH}
 
@@ -358,6 +358,7 @@ class Model(case_file.ApbMaster):
         self.realign_cycle = {}
         self.ring_pending = None
         self.event_number = 0
+        self.event_step = 0
         self.miss_field = 0
         self.accepted = 0
         self.valid_crossing = None
@@ -478,7 +479,7 @@ class Model(case_file.ApbMaster):
             return
         self.valid_crossing = timer.crossing
         event = self.event_number
-        self.event_number = (event + 1) & EVENT_MASK
+        self.event_step = 1
         self.count_at(t, "L1A")
         if self.occupancy >= self.events:
             self.count_at(t, "MISS")
@@ -1006,8 +1007,7 @@ class Model(case_file.ApbMaster):
             strobe = strobe_pin(t - 1) and t - 1 not in reset_cycles
             event, error = self.timer.step(strobe)
             if error:
-                self.counters["STROBE_ERR"] = min(0xFFFF, self.counters["STROBE_ERR"] + 1)
-                self.irq_status |= IRQ_STROBE
+                self.count_at(t, "STROBE_ERR")
             if event:
                 self.boundary(t, event)
             elif not self.timer.running:
@@ -1039,6 +1039,8 @@ class Model(case_file.ApbMaster):
             self.apply_counts(t)
 
             # END OF CYCLE
+            self.event_number = (self.event_number + self.event_step) & EVENT_MASK
+            self.event_step = 0
             self.busy_out = int(self.occupancy >= self.active.busy_level)
             self.occupancy += self.occupancy_change
             self.occupancy_change = 0

@@ -403,3 +403,41 @@ def test_register_edges_m3_reads_page_3_and_the_word_past_the_thresholds():
     assert {gen.page(m, 0x70) for m in range(4)} <= reads
     writes = {c[3] for c in scenario.commands if c[0] == "W"}
     assert gen.page(3, 0x00) in writes and gen.page(3, 0x40) in writes
+
+
+# READ TIMING
+EVENT_COUNT = 0x020
+IRQ_STATUS = 0x018
+
+
+def read_result(expect, index=0):
+    line = next(line for line in expect if line.startswith("A %d " % index))
+    return int(line.split()[2], 16)
+
+
+@pytest.mark.parametrize("phase, number", [(3, 0), (4, 0), (5, 1), (6, 1)])
+def test_event_count_is_seen_from_the_cycle_after_the_sample(phase, number):
+    # L1A on the pin in crossing 3 phase 3, sampled in phase 4
+    _, expect = run([("T", 3, 3), ("R", 3, phase, EVENT_COUNT), ("Q", 12)])
+    assert read_result(expect) == number
+
+
+@pytest.mark.parametrize("phase, count", [(2, 0), (3, 0), (4, 1), (5, 1)])
+def test_strobe_error_is_seen_two_cycles_after_the_pin(phase, count):
+    _, expect = run([("S", 3, 2), ("R", 3, phase, gen.COUNTER["STROBE_ERR"]), ("Q", 12)])
+    assert read_result(expect) == count
+    _, expect = run([("S", 3, 2), ("R", 3, phase, IRQ_STATUS), ("Q", 12)])
+    assert read_result(expect) & em.IRQ_STROBE == count
+
+
+def test_strobe_error_in_the_cycle_of_a_write_one_to_clear_leaves_the_bit_set():
+    # The write is set up in phase 2 and takes its access cycle in phase 3, where the error counts
+    _, expect = run([("S", 3, 2), ("W", 3, 2, IRQ_STATUS, em.IRQ_STROBE), ("R", 4, 0, IRQ_STATUS), ("Q", 12)])
+    assert read_result(expect, 1) & em.IRQ_STROBE
+
+
+def test_strobe_error_in_the_cycle_of_a_clear_is_lost():
+    _, expect = run([("S", 3, 2), ("W", 3, 2, 0x008, 1 << 8), ("R", 4, 0, gen.COUNTER["STROBE_ERR"]), ("Q", 12)])
+    assert read_result(expect, 1) == 0
+    _, expect = run([("S", 3, 2), ("W", 3, 1, 0x008, 1 << 8), ("R", 4, 0, gen.COUNTER["STROBE_ERR"]), ("Q", 12)])
+    assert read_result(expect, 1) == 1
