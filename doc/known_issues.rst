@@ -33,7 +33,3 @@ Event buffer
 - ``target:evb-layout``: the event buffer has not been laid out. Its requirement figure is 360 MHz at WC and BC with a layout of the whole block with its macros, and that layout, its gate-level checks and its release follow in a later step.
 - ``weakness:evb-unit-models``: the unit testbenches of the event buffer (ring with input and timer, trigger, copy, store with readout, registers) each check their unit against a model written by the author of that unit's RTL, so they are not independent of its reading of the specification. The copy's model is a separate Python packer, and it agrees with the top-level reference model on every packet of a one-off comparison (not in the suite). The top-level reference model and testbench were written from the specification and the ports only, and every top-level case passes against them.
 - ``weakness:evb-gate``: the gate-level checks of the event buffer (``make gate BLOCK=evb``) simulate the synthesized netlist without delays, and the RAM macros with the project's behavioural model of fakeram7_2048x39 (dv/gate/vae_gate_ram.sv), because the PDK's Verilog view writes the OR of the new word and the old one. The model follows the macro's pins and the read timing of the RAM wrapper, so a way in which the real macro differs from both is not found. After a cycle without a read it gives random data, as the RTL model does, where the PDK's view gives X without ``ce_in`` and the old word in a write cycle. On the netlist only ``l1a_flood`` runs in ``make gate``, with the flops started at 0 or 1 and never at X, and ``packet_sizes`` and ``reset_mid_packet`` were run once by hand. No case with a relock cut has been run on a netlist, and the upset and RAM fault cases cannot run there, because they need the hooks of the RTL testbench. No routed netlist has been simulated.
-- ``evb:stress_mix_c``: a read of ``EVENT_COUNT`` whose setup phase is in the cycle s in which a valid L1A is sampled returns the old event number from the design and the new one from the model. The first mismatch is APB operation 133 (``R 206 1 020``, with ``i_l1a`` high at crossing 206 phase 0), PRDATA 0000002a where the model expects 0000002b, and it is the only one, so every packet of the case matches. A read returns the value its register holds in the cycle of the setup phase, and the event counter increments in cycle s as ``L1A`` counts there, so we take the design to be right. The model increments its event number in the trigger step, before the APB read of the same cycle. The specification does not state the first read that sees the new event number, and it should.
-- ``evb:stress_mix_m2_e8``: the ``EVENT_COUNT`` read of ``evb:stress_mix_c``, in APB operation 118 (``R 715 5 020``, ``i_l1a`` high at crossing 715 phase 4), PRDATA 000000b5 where the model expects 000000b6. It is the only mismatch of the case.
-- ``evb:stress_mix_m3_e16``: the ``EVENT_COUNT`` read of ``evb:stress_mix_c``, in APB operation 1085 (``R 3746 4 020``, ``i_l1a`` high at crossing 3746 phase 3), PRDATA 000003b1 where the model expects 000003b2. It is the only mismatch of the case.
-- ``evb:stress_error_counts_m1_e4``: a read of ``STROBE_ERR`` whose setup phase is in the cycle after a strobe error on the pin sees that error in the model and not in the design. The case has a strobe error in every cycle but phase 0, so every ``STROBE_ERR`` read differs by one. The first mismatch is APB operation 7 (``R 201 1 0a0``, after a ``CTRL.CLEAR`` whose access cycle is crossing 200 phase 5), PRDATA 00000003 where the model expects 00000004. The strobe is sampled in the cycle after the pin and the error counts in that cycle, so by the rule that a read returns the value its register holds in the cycle of the setup phase the design is right. The model adds the error to ``STROBE_ERR`` in its timer step, before the APB read of the same cycle. The ``L1A_ERR`` reads of the case, which the model counts after the APB access, match, and so does every packet.
