@@ -191,6 +191,24 @@ Cases
    * - ``stress_crossing_wrap``
      - 3/32
      - 66,636 crossings with a stall and an L1A in every crossing until ``MISS`` and ``L1A`` saturate, L1As whose crossing and X wrap from 65535 to 0 at ``L1_LATENCY`` 8, and whose X alone wraps at 500, delays 0, 3 and 6; about 10 s to generate
+   * - ``fault_mix_a``, ``fault_mix_b``, ``fault_mix_c``
+     - 3/32
+     - constrained-random runs of 3,000, 3,000 and 4,000 crossings: relocks with their strobes in any phase 0 to 7 (so boundaries cut row writes and copies, and copies start at a relock that cuts a row write), an L1A in every crossing around each relock boundary, L1As that read the cut rows, L1As at 1 in 4 with bursts past the store depth, backpressure with stalls and ready toggling, applies of modes, delays, thresholds, ``BUSY_LEVEL`` and link counts (some next to a relock), realigns, write-1-to-clear, random reads, a ``U`` line in about half the cycles around every relock, apply and reset, single and double-bit errors in ring words (the tag word and the cut-marked tag word included) read by a later copy and in stored words between their write and their read, placed from model passes, and ``C`` lines on the SEU counters; ``fault_mix_b`` has an ``M`` fill and two resets, ``fault_mix_c`` one reset, and every reset is released so that the timer starts in the first cycle high
+   * - ``fault_mix_m1_e4``, ``fault_mix_m2_e4``
+     - 1/4, 2/4
+     - the same with one reset, ``fault_mix_m2_e4`` with an ``M`` fill
+   * - ``relock_windows``
+     - 3/32
+     - 48 relocks, six with their strobes in each phase 0 to 7, an L1A in every crossing from three before each relock boundary to three after it (a quarter of them with a second L1A), in turn the last cycle of the crossing that the relock ends and the first cycle after it, and L1As whose row X or module row is a cut row, with the generator check of ``relock_first_pass``
+   * - ``reset_phases``, ``reset_phases_m1_e4``
+     - 3/32, 1/4
+     - 49 resets, each at P1 + 0 to P1 + 30 of a copy (so in each cycle of a row write, the ring reads, the counting, the store writes and the readout) or at F + 0 to F + 5 of a relock that cuts a row write in P + 1, P + 2 or P + 3 (so before, in and after the cycle of the cut mark), released in phase 8 or with a strobe in a random first cycle high, settings written in the first cycle high, and an L1A in each of crossings 9 to 21 of every run
+   * - ``upset_windows``
+     - 3/32
+     - a ``U`` line in every cycle around sixteen relocks (two in each phase), an ``APPLY`` next to each of their boundaries and sixteen more between them, and nine resets in the phases 0 to 8, released in phase 8 or with a strobe in a random first cycle high and followed by settings in that cycle, with the SEU counters summed by a ``C`` line before every reset and at the end
+   * - ``ram_cut_marks``
+     - 3/32
+     - relocks that cut the row writes in P + 1 to P + 3, L1As that read the cut rows, and single and double-bit errors in word 11 of the cut rows and of the rows three crossings later (tag, cut mark, check and BX bits) before their copies read them, then errors in stored words held back by a stall
 
 Test plan cover points
 ----------------------

@@ -1565,6 +1565,620 @@ CASES.update({
     "stress_crossing_wrap": (3, 32, 115, case_stress_crossing_wrap),
 })
 
+# RELOCK AND FAULT CASES
+CODE_BITS = 39
+FAULT_GLOBAL_READS = [STATUS, IRQ_STATUS, IRQ_ENABLE, APPLY_STATUS, G_BUSY, 0x060, 0x064, 0x068, 0x06C] + [
+    COUNTER[name] for name in em.GLOBAL_COUNTERS if name not in ("SEU", "STROBE_ERR")]
+FAULT_MODULE_READS = [0x00, 0x80, 0xC0, 0xE4, 0xF4, 0xF8, 0xFC]
+WORD_PATTERNS = [[27], [24], [35], [3], [24, 30], [5, 33], [12, 38], [31]]
+
+
+class ReadLog(em.Model):
+    """The model, noting the cycle of every store word read."""
+
+    def __init__(self, n_modules, events):
+        super().__init__(n_modules, events)
+        self.store_reads = {}
+
+    def store_word(self, t, copy, i):
+        self.store_reads[(copy.p1, i)] = t
+        return super().store_word(t, copy, i)
+
+
+def model_pass(s, model_class=em.Model):
+    """The model run on the commands so far, as build runs it, for faults placed from its timing."""
+    last = max([c[1] for c in s.commands if c[0] == "Q"] + [s.cursor // CYCLES + 3])
+    commands = [c for c in s.commands if c[0] != "Q"] + [("Q", last)]
+    model = model_class(s.n_modules, s.events)
+    model.run(fit_case(resolve_frames(s, CYCLES * (last + 1)) + commands, last))
+    return model
+
+
+def pin_at(s, kind, cycle, *fields):
+    k, p = divmod(cycle, CYCLES)
+    s.command(kind, k, p, *fields)
+
+
+def flip_word(s, cycle, ram, macro, addr, bits):
+    for bit in bits:
+        pin_at(s, "V", cycle, ram, macro, addr, int(bit))
+
+
+def random_bits(s, double):
+    return [int(b) for b in s.rng.choice(CODE_BITS, 2 if double else 1, replace=False)]
+
+
+def fault_reads(s, count):
+    """Random reads of status, counters and settings, leaving out the registers whose read timing is open."""
+    rng = s.rng
+    addresses = FAULT_GLOBAL_READS + [page(m, offset) for m in range(s.n_modules) for offset in FAULT_MODULE_READS]
+    for _ in range(count):
+        s.read(addresses[int(rng.integers(0, len(addresses)))])
+
+
+def seu_sum(s):
+    """The SEU counters, read without a mask and checked by their sum against the U lines since the reset."""
+    first = s.cursor
+    s.command("C", [s.read(COUNTER["SEU"], 0)] + [s.read(page(m, 0xF0), 0) for m in range(s.n_modules)])
+    return range(first - 4, s.cursor + 40)
+
+
+def relock_boundaries(s, stop):
+    starts, ends = crossing_starts(s, stop)
+    return sorted(starts[(epoch, c + 1)] for (epoch, c), event in ends.items()
+                  if event == "relock" and (epoch, c + 1) in starts)
+
+
+def place_upsets(s, cycles, quiet):
+    """One U line in each of the given cycles outside the quiet windows."""
+    placed = 0
+    for cycle in sorted(set(cycles)):
+        if cycle < 0 or any(cycle in window for window in quiet):
+            continue
+        pin_at(s, "U", cycle)
+        placed += 1
+    return placed
+
+
+def ring_faults(s, model, share, stop, used):
+    """Single and double-bit errors in ring words that copies of a model pass read, flipped before P1."""
+    rng = s.rng
+    crossing_at, _, _ = timeline(s.commands, stop, s.bcr_delay)
+    cut = {(epoch, a & em.CROSSING_MASK) for epoch, a, _ in cut_rows(s, stop)}
+    placed = marked = 0
+    for seen in model.seen:
+        copy = seen.copy
+        if copy.before or copy.cut:
+            continue
+        epoch = crossing_at[copy.p1][0]
+        targets = [(0, copy.x, True)] + [(m, (copy.x - 1 - copy.settings.delay(m)) & em.CROSSING_MASK, False)
+                                         for m in range(s.n_modules) if copy.settings.module_mode(m)]
+        on_cut = [target for target in targets if (epoch, target[1]) in cut]
+        if rng.random() >= (0.8 if on_cut else share):
+            continue
+        m, row, bx_word = (on_cut or targets)[int(rng.integers(0, len(on_cut or targets)))]
+        on_cut = (epoch, row) in cut
+        if bx_word or (on_cut and rng.random() < 0.75) or rng.random() < 0.3:
+            w = 11
+        else:
+            w = int(rng.integers(0, 11))
+        location = em.ring_location(m, row % em.RING_ROWS, w)
+        if location in used:
+            continue
+        used.add(location)
+        flip_word(s, copy.p1 - 1 - int(rng.integers(0, CYCLES)), "R", *location, random_bits(s, rng.random() < 0.4))
+        placed += 1
+        marked += int(on_cut and w == 11)
+    return placed, marked
+
+
+def store_faults(s, model, share):
+    """Single and double-bit errors in stored packet words, between the word's write and its read."""
+    rng = s.rng
+    placed = 0
+    for seen in model.seen:
+        copy = seen.copy
+        if seen.state == 2 or rng.random() >= share:
+            continue
+        count = 1 if rng.random() < 0.7 else 2
+        for i in rng.choice(len(copy.words), count, replace=False):
+            i = int(i)
+            read = model.store_reads.get((copy.p1, i))
+            first = copy.p1 + em.WRITE_OFFSET + i // em.STORE_MACROS + 1
+            if read is None or read - 2 < first:
+                continue
+            flip_word(s, int(rng.integers(first, read - 1)), "S", *em.store_location(copy.slot, i),
+                      random_bits(s, rng.random() < 0.4))
+            placed += 1
+    return placed
+
+
+def cut_summary(s, stop, minimum=1):
+    """Counts the copies that start at a relock cutting a row write and the reads of cut rows."""
+    crossing_at, _, _ = timeline(s.commands, stop, s.bcr_delay)
+    found = cut_rows(s, stop)
+    cut = {(epoch, a & em.CROSSING_MASK) for epoch, a, _ in found}
+    relocks = {relock for _, _, relock in found}
+
+    def check(model, expect):
+        at_relock = rows = 0
+        for seen in model.seen:
+            copy = seen.copy
+            if copy.before or copy.p1 is None:
+                continue
+            if copy.p1 in relocks:
+                at_relock += 1
+                continue
+            if copy.cut:
+                continue
+            epoch = crossing_at[copy.p1][0]
+            rows += int((epoch, copy.x) in cut)
+            rows += sum(int((epoch, (copy.x - 1 - copy.settings.delay(m)) & em.CROSSING_MASK) in cut)
+                        for m in range(s.n_modules) if copy.settings.module_mode(m))
+        if len(found) < minimum or not at_relock or not rows:
+            raise ValueError("%d cut rows, %d copies at their relocks and %d reads of them" % (
+                len(found), at_relock, rows))
+        return "%d cut rows of %d relocks, %d copies starting at such a relock, %d reads of cut rows" % (
+            len(found), len(relock_boundaries(s, stop)), at_relock, rows)
+    return check
+
+
+def fault_settings(s, delays, latency=None):
+    """Shadow writes and APPLY at the cursor, all of them when latency is given."""
+    rng = s.rng
+    full = latency is not None
+    if full:
+        s.write(G_L1_LATENCY, latency)
+    if full or rng.random() < 0.4:
+        s.write(G_BUSY, int(rng.integers(0, s.events + 1)))
+    if rng.random() < 0.15:
+        s.write(G_LINK, int(rng.integers(1, 5)) | int(rng.integers(1, 5)) << 4)
+    for m in range(s.n_modules):
+        if full or rng.random() < 0.5:
+            delays[m] = int(rng.integers(0, 7))
+            s.write(page(m, 0x00), mode_word(int(rng.integers(1 if full else 0, 3)), delays[m]))
+        if full or rng.random() < 0.3:
+            mask = 0x0F0F0F0F if rng.random() < 0.6 else em.THRESHOLD_MASK
+            for w in range(12):
+                s.write(page(m, 0x40 + 4 * w), int(rng.integers(0, 1 << 32)) & mask)
+    return s.apply()
+
+
+def fault_mix(length, resets=0, fill=False):
+    def case(s):
+        rng = s.rng
+        n, events = s.n_modules, s.events
+
+        def pick(low, high):
+            return int(rng.integers(low, high + 1))
+
+        end = length - 120
+        last = length + 160
+        stop = CYCLES * (last + 1)
+        if fill:
+            s.command("M", pick(1, (1 << 31) - 1))
+
+        # Resets released in phase 8, so the regular strobe of the first cycle high starts the timer
+        releases = []
+        blocked = []
+        for i in range(resets):
+            k = (i + 1) * length // (resets + 1) + pick(-60, 60)
+            first = CYCLES * k + pick(0, 8)
+            release = first + (CYCLES - 1 - first % CYCLES) % CYCLES + CYCLES * pick(0, 1)
+            if release == first:
+                release += CYCLES
+            s.command("X", k, first % CYCLES, release - first)
+            releases.append((first, release))
+            blocked.append(range(k - 8, release // CYCLES + 14))
+
+        # Relocks with their strobes in any phase 0 to 7, so some boundaries cut a row write and some a copy
+        k = 50
+        relock_windows = []
+        while True:
+            k += pick(110, 300)
+            if k >= end:
+                break
+            if all(kk not in window for window in blocked for kk in range(k - 4, k + 6)):
+                s.relock(k, pick(0, 7))
+                relock_windows.append(range(k - 5, k + 7))
+        blocked += relock_windows
+        starts, ends = crossing_starts(s, stop)
+        crossing_at, _, _ = timeline(s.commands, stop, s.bcr_delay)
+        boundaries = relock_boundaries(s, stop)
+        latency = {0: pick(8, 40)}
+        for epoch in range(1, resets + 1):
+            latency[epoch] = pick(8, 40) if rng.random() < 0.8 else pick(41, 200)
+
+        # L1As at random with bursts past the store depth, and some second L1As in a crossing
+        k = 20
+        while k < end:
+            if rng.random() < 1 / 300:
+                for j in range(events + pick(0, 20)):
+                    s.l1a(k + j, pick(0, 8))
+                    if rng.random() < 0.05:
+                        s.l1a(k + j, pick(0, 8))
+                k += events + 30
+            else:
+                k += int(rng.geometric(0.25))
+                if k < end:
+                    s.l1a(k, pick(0, 8))
+
+        # L1As in every crossing around each relock boundary, one sampled in the crossing that it ends
+        for (epoch, c), event in sorted(ends.items()):
+            if event != "relock":
+                continue
+            for cc in range(c - 3, c + 4):
+                if (epoch, cc) in starts and (epoch, cc + 1) in starts:
+                    l1a_sampled(s, int(rng.integers(starts[(epoch, cc)], starts[(epoch, cc + 1)])))
+            if rng.random() < 0.5:
+                l1a_sampled(s, starts[(epoch, c + 1)] - 1)
+
+        # L1As whose row X or a module row is a cut row
+        for epoch, a, _ in cut_rows(s, stop):
+            for x in {a, a + 1 + pick(0, 6), a + 1 + pick(0, 6)}:
+                c = x + latency[epoch]
+                if (epoch, c) in starts and (epoch, c + 1) in starts:
+                    l1a_sampled(s, int(rng.integers(starts[(epoch, c)], starts[(epoch, c + 1)])))
+
+        # Backpressure: random shares, long stalls and ready toggling every cycle or two
+        k = 30
+        while k < end:
+            choice = rng.random()
+            if choice < 0.1:
+                s.ready(k, pick(0, 8), 100)
+                k += pick(20, 100)
+            elif choice < 0.25:
+                span = pick(5, 30)
+                toggle_ready(s, CYCLES * k, CYCLES * (k + span), pick(1, 2), pick(1, 2))
+                k += span
+            else:
+                s.ready(k, pick(0, 8), pick(0, 40), pick(1, (1 << 31) - 1))
+            s.ready(k, pick(0, 8), 0)
+            k += pick(50, 300)
+        s.ready(end, 0, 0)
+
+        # APB groups in time order: settings after every start, applies (some at a relock), reads and
+        # interrupt writes, and the SEU sum before every reset and at the end
+        groups = [(CYCLES + 0, "start", 0)]
+        for epoch, (first, release) in enumerate(releases, 1):
+            groups.append((release, "start", epoch))
+            groups.append((first - CYCLES * 6, "seu", None))
+        for window in relock_windows:
+            if rng.random() < 0.4:
+                groups.append((CYCLES * (window.start + 5) + pick(-9, 17), "apply", None))
+        k = 5
+        while True:
+            k += pick(8, 50)
+            if k >= end:
+                break
+            groups.append((CYCLES * k + pick(0, 8), "other", None))
+        groups.sort(key=lambda group: group[0])
+        delays = [0, 0, 0]
+        plan = [(-10, [0, 0, 0], latency[0])]
+        applies = []
+        quiet = []
+        for cycle, kind, epoch in groups:
+            crossing = cycle // CYCLES
+            near_reset = any(crossing in range(first // CYCLES - 5, release // CYCLES)
+                             for first, release in releases)
+            if kind != "start" and (cycle < s.cursor + CYCLES or near_reset):
+                continue
+            s.at(crossing, cycle % CYCLES)
+            if kind == "start":
+                delays = [0, 0, 0]
+                applies.append((s.cursor, fault_settings(s, delays, latency[epoch])))
+                s.write(IRQ_ENABLE, FULL)
+            elif kind == "seu":
+                quiet.append(seu_sum(s))
+            elif kind == "apply":
+                applies.append((s.cursor, fault_settings(s, delays)))
+            else:
+                choice = rng.random()
+                if choice < 0.55:
+                    if not any(crossing in window for window in relock_windows):
+                        fault_reads(s, pick(2, 8))
+                elif choice < 0.8:
+                    applies.append((s.cursor, fault_settings(s, delays)))
+                elif choice < 0.92:
+                    s.write(IRQ_STATUS, FULL if rng.random() < 0.5 else int(rng.integers(0, 1 << 32)))
+                    if rng.random() < 0.3:
+                        s.write(IRQ_ENABLE, int(rng.integers(0, 1 << 32)))
+                else:
+                    s.write(CTRL, pick(1, 7))
+                    s.read(STATUS)
+            if list(delays) != plan[-1][1] or kind == "start":
+                current = latency[sum(1 for _, release in releases if release <= cycle)]
+                plan.append((s.cursor // CYCLES + 1, list(delays), current))
+
+        # Link frames at random phases, with runs of bad CRCs and the frame BX of the delays read later
+        source = shower_source(s)
+        bad = {m: set() for m in range(n)}
+        for m in range(n):
+            for _ in range(pick(2, 5)):
+                first = pick(50, end)
+                bad[m].update(range(first, first + pick(1, 6)))
+        index = 0
+        for k in range(-1, last + 10):
+            while index + 1 < len(plan) and plan[index + 1][0] <= k + plan[index][2] + 2:
+                index += 1
+            delays = plan[index][1]
+            for m in range(n):
+                if rng.random() < 0.02:
+                    continue
+                gaps = 1 << pick(0, 5) if rng.random() < 0.2 else 0
+                s.frame(k, pick(0, 2), m, source(k, m), delay=delays[m], gaps=gaps,
+                        crc_flip=0x24 if k in bad[m] else 0)
+        for k in range(10, length, 7):
+            s.busy(k)
+        for k in range(10, length, 11):
+            s.irq(k)
+        s.at(length + 120, 0)
+        quiet.append(seu_sum(s))
+        s.counters()
+        s.command("Q", last)
+
+        # Upsets around every relock boundary, apply and reset, and a few more at random
+        cycles = []
+        for boundary in boundaries:
+            cycles += [t for t in range(boundary - 4, boundary + 13) if rng.random() < 0.5]
+        for cycle, _ in applies:
+            cycles += [t for t in range(cycle - 2, cycle + 16) if rng.random() < 0.4]
+        for first, release in releases:
+            cycles += [t for t in range(first - 4, release + 13) if rng.random() < 0.5]
+        cycles += [CYCLES * k + pick(0, 8) for k in range(10, end) if rng.random() < 0.25]
+        upsets = place_upsets(s, cycles, quiet)
+
+        # RAM errors in ring and store words that the copies read, placed from two model passes
+        ring, marked = ring_faults(s, model_pass(s), 0.25, stop, set())
+        stored = store_faults(s, model_pass(s, ReadLog), 0.3)
+        summary = cut_summary(s, stop)
+        s.require(lambda model, expect: "%d U lines, %d ring words flipped (%d cut-marked), %d store words" % (
+            upsets, ring, marked, stored))
+        s.require(summary)
+    return case
+
+
+def case_relock_windows(s):
+    rng = s.rng
+    latency, delays = 10, [0, 3, 6]
+    quick_setup(s, latency=latency, modes={0: mode_word(1, 0), 1: mode_word(2, 3), 2: mode_word(2, 6)},
+                thresholds=standard_thresholds(s))
+    relocks = [(40 + 40 * i, i % 8) for i in range(48)]
+    last = relocks[-1][0] + 60
+    stop = CYCLES * (last + 1)
+    s.stream(-1, last + 10, range(s.n_modules), shower_source(s), delays=delays)
+    s.ready(20, 0, 20, 3)
+    for k, p in relocks:
+        s.relock(k, p)
+    starts, ends = crossing_starts(s, stop)
+
+    # One L1A in every crossing from three before each relock boundary to three after it, some of them twice,
+    # and the L1A of the crossing that a relock ends in its last cycle or the L1A after it in the first
+    taken = set()
+    turn = 0
+    for (epoch, c), event in sorted(ends.items()):
+        if event != "relock":
+            continue
+        boundary = starts[(epoch, c + 1)]
+        special = {c: boundary - 1} if turn % 2 == 0 else {c + 1: boundary}
+        turn += 1
+        for cc in range(c - 3, c + 4):
+            if (epoch, cc) in taken:
+                continue
+            taken.add((epoch, cc))
+            first, after = starts[(epoch, cc)], starts[(epoch, cc + 1)]
+            l1a_sampled(s, special.get(cc, int(rng.integers(first, after))))
+            if rng.random() < 0.25:
+                l1a_sampled(s, int(rng.integers(first, after)))
+
+    # L1As whose row X or module row is a cut row
+    targets = []
+    for epoch, a, _ in cut_rows(s, stop):
+        for x in sorted({a} | {a + 1 + d for d in delays}):
+            c = x + latency
+            if (epoch, c) in taken:
+                raise ValueError("the L1A for row X %d of cut row %d has no crossing of its own" % (x, a))
+            taken.add((epoch, c))
+            l1a_sampled(s, starts[(epoch, c)] + int(rng.integers(0, 8)))
+            targets.append((epoch, x))
+    for k, _ in relocks:
+        s.at(k + 25, 0)
+        for name in ("RELOCK_CUT", "L1A", "L1A_ERR", "RING_UNCORR"):
+            s.read(COUNTER[name])
+        s.read(STATUS)
+    s.ready(last - 40, 0, 0)
+    s.require(cut_row_check(s, stop, targets))
+    s.at(last - 10, 0)
+    s.counters()
+    s.command("Q", last)
+
+
+def case_reset_phases(s):
+    rng = s.rng
+    latency = 8
+    modes = {0: mode_word(1, 0), 1: mode_word(2, 3), 2: mode_word(1, 6)}
+    thresholds = standard_thresholds(s)
+
+    # Resets at P1 + 0 to P1 + 30 of a copy, so also at P + 0 to P + 3 of a row write, and at F + 0 to F + 5
+    # of a relock that cuts a row write, so before, in and after the cycle of the cut mark
+    plan = [("copy", j) for j in range(31)] + [("mark", p, j) for p in range(3) for j in range(6)]
+    epoch, release, horizon = 0, None, 40
+    s.settings(1, 0, latency=latency, modes=modes, thresholds=thresholds)
+    for index, item in enumerate(plan):
+        starts, _ = crossing_starts(s, CYCLES * horizon)
+        if release is not None:
+            s.settings(release // CYCLES, release % CYCLES, latency=latency, modes=modes)
+        for c in range(9, 21):
+            l1a_sampled(s, int(rng.integers(starts[(epoch, c)], starts[(epoch, c + 1)])))
+        p1 = starts[(epoch, 22)]
+        l1a_sampled(s, p1 - 1 - int(rng.integers(0, 3)))
+        at = starts[(epoch, 18)]
+        s.at(at // CYCLES, at % CYCLES)
+        for name in ("L1A", "MISS", "RELOCK_CUT", "RING_CORR"):
+            s.read(COUNTER[name])
+        s.read(STATUS)
+        if rng.random() < 0.4:
+            pin_at(s, "Y", starts[(epoch, 10)], 50, int(rng.integers(1, 1 << 31)))
+        if item[0] == "copy":
+            first = p1 + item[1]
+        else:
+            if p1 % CYCLES:
+                raise ValueError("crossing 22 of run %d does not start at phase 0" % epoch)
+            s.relock(p1 // CYCLES, item[1])
+            first = p1 + item[1] + 1 + item[2]
+
+        # Every third reset of a copy ends in a random phase with a strobe in the first cycle high
+        if item[0] == "copy" and index % 3 == 2:
+            release = first + int(rng.integers(1, 13))
+            pin_at(s, "S", release)
+        else:
+            release = first + (CYCLES - 1 - first % CYCLES) % CYCLES + CYCLES * int(rng.integers(0, 2))
+            if release == first:
+                release += CYCLES
+        pin_at(s, "X", first, release - first)
+        pin_at(s, "Y", release, 0, 1)
+        epoch += 1
+        horizon = release // CYCLES + 40
+
+    # The last run
+    starts, _ = crossing_starts(s, CYCLES * (horizon + 40))
+    s.settings(release // CYCLES, release % CYCLES, latency=latency, modes=modes)
+    for c in range(9, 21):
+        l1a_sampled(s, int(rng.integers(starts[(epoch, c)], starts[(epoch, c + 1)])))
+    last = release // CYCLES + 120
+    s.stream(-1, last + 10, range(s.n_modules), shower_source(s), delays=[0, 3, 6])
+    s.at(last - 12, 0)
+    s.counters()
+    s.command("Q", last)
+
+
+def case_upset_windows(s):
+    rng = s.rng
+    latency = 12
+    modes = {0: mode_word(1, 0), 1: mode_word(2, 2), 2: mode_word(2, 5)}
+    thresholds = standard_thresholds(s)
+    s.settings(1, 0, latency=latency, modes=modes, thresholds=thresholds)
+    s.write(IRQ_ENABLE, FULL)
+    length = 1400
+    s.ready(10, 0, 30, 11)
+    quiet = []
+    windows = []
+
+    # Relocks in every phase, each with an APPLY in a different cycle next to its boundary
+    for i in range(16):
+        k = 40 + 40 * i
+        p = i % 8
+        s.relock(k, p)
+        s.at(k, (p + i // 8 * 4) % 9)
+        s.write(page(i % s.n_modules, 0x00), mode_word(1 + i % 2, i % 7))
+        s.write(G_BUSY, int(rng.integers(0, s.events + 1)))
+        windows.append(range(CYCLES * k - 2, CYCLES * k + 30))
+        s.apply()
+        s.settings(k + 20, int(rng.integers(0, 9)),
+                   modes={m: mode_word(int(rng.integers(1, 3)), m) for m in range(s.n_modules)})
+        windows.append(range(s.cursor - 6, s.cursor + 16))
+
+    # Resets in every phase, released in phase 8 or with a strobe in a random first cycle high
+    k = 720
+    for i in range(9):
+        s.at(k - 6, 0)
+        quiet.append(seu_sum(s))
+        first = CYCLES * k + i
+        if i % 2:
+            release = first + int(rng.integers(1, 12))
+            pin_at(s, "S", release)
+        else:
+            release = first + (CYCLES - 1 - first % CYCLES) % CYCLES
+            if release == first:
+                release += CYCLES
+        pin_at(s, "X", first, release - first)
+        windows.append(range(first - 5, release + 14))
+        s.settings(release // CYCLES, release % CYCLES, latency=latency, modes=modes, thresholds=thresholds)
+        windows.append(range(release, release + 30))
+        k += 70
+    for kk in range(20, k + 20, 3):
+        s.l1a(kk, int(rng.integers(0, 9)))
+    last = k + 150
+    s.stream(-1, last + 10, range(s.n_modules), shower_source(s), delays=[0, 2, 5])
+    s.ready(k + 25, 0, 0)
+    s.at(last - 30, 0)
+    quiet.append(seu_sum(s))
+    s.counters()
+    s.command("Q", last)
+
+    # One upset in every cycle of the windows, and a few in between
+    stop = CYCLES * (last + 1)
+    cycles = [t for boundary in relock_boundaries(s, stop) for t in range(boundary - 4, boundary + 13)]
+    cycles += [t for window in windows for t in window]
+    cycles += [CYCLES * kk + int(rng.integers(0, 9)) for kk in range(10, last - 40, 3)]
+    upsets = place_upsets(s, cycles, quiet)
+    s.require(lambda model, expect: "%d U lines" % upsets)
+
+
+def case_ram_cut_marks(s):
+    rng = s.rng
+    latency, delays = 10, [0, 2, 5]
+    quick_setup(s, latency=latency, modes={0: mode_word(1, 0), 1: mode_word(2, 2), 2: mode_word(1, 5)},
+                thresholds=standard_thresholds(s))
+    last = 40 + 45 * 24 + 40
+    stop = CYCLES * (last + 1)
+    s.stream(-1, last + 10, range(s.n_modules), shower_source(s), delays=delays)
+    for i in range(24):
+        s.relock(40 + 45 * i, (0, 1, 2, 5, 6, 7)[i % 6])
+    hit_cut_rows(s, stop, latency, delays)
+    for k in range(30, last - 30, 4):
+        if rng.random() < 0.5:
+            s.l1a(k, int(rng.integers(0, 9)))
+    s.ready(30, 0, 40, 21)
+    s.ready(last - 200, 0, 100)
+    s.ready(last - 180, 0, 0)
+    s.at(last - 10, 0)
+    s.counters()
+    s.command("Q", last)
+
+    # Errors in word 11 of the cut rows that copies read, and of rows next to them, in turn of pattern
+    crossing_at, _, _ = timeline(s.commands, stop, s.bcr_delay)
+    cut = {(epoch, a & em.CROSSING_MASK) for epoch, a, _ in cut_rows(s, stop)}
+    near = {(epoch, (a + 3) & em.CROSSING_MASK) for epoch, a in cut}
+    used = set()
+    turn = {"cut": 0, "near": 0}
+    for seen in model_pass(s).seen:
+        copy = seen.copy
+        if copy.before or copy.cut:
+            continue
+        epoch = crossing_at[copy.p1][0]
+        rows = [(0, copy.x)] + [(m, (copy.x - 1 - copy.settings.delay(m)) & em.CROSSING_MASK)
+                                for m in range(s.n_modules)]
+        for m, row in rows:
+            group = "cut" if (epoch, row) in cut else "near" if (epoch, row) in near else None
+            location = em.ring_location(m, row % em.RING_ROWS, 11)
+            if group is None or location in used:
+                continue
+            used.add(location)
+            bits = WORD_PATTERNS[turn[group] % len(WORD_PATTERNS)]
+            turn[group] += 1
+            flip_word(s, copy.p1 - 2 - int(rng.integers(0, 6)), "R", *location, bits)
+
+    # Stored words of the packets held back by the stalls
+    store = store_faults(s, model_pass(s, ReadLog), 0.5)
+    s.require(lambda model, expect: "word 11 errors: %d in cut rows, %d in rows next to them, %d store words" % (
+        turn["cut"], turn["near"], store))
+
+
+CASES.update({
+    "fault_mix_a": (3, 32, 201, fault_mix(3000)),
+    "fault_mix_b": (3, 32, 202, fault_mix(3000, resets=2, fill=True)),
+    "fault_mix_c": (3, 32, 203, fault_mix(4000, resets=1)),
+    "fault_mix_m1_e4": (1, 4, 204, fault_mix(3000, resets=1)),
+    "fault_mix_m2_e4": (2, 4, 205, fault_mix(3000, resets=1, fill=True)),
+    "relock_windows": (3, 32, 206, case_relock_windows),
+    "reset_phases": (3, 32, 207, case_reset_phases),
+    "reset_phases_m1_e4": (1, 4, 208, case_reset_phases),
+    "upset_windows": (3, 32, 209, case_upset_windows),
+    "ram_cut_marks": (3, 32, 210, case_ram_cut_marks),
+})
+
+
 # UTILIZATION WINDOWS
 def windows(model, minimum=60):
     """Stretches of a backlog, from the first valid word to the end, long enough to measure throughput."""
