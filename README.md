@@ -308,20 +308,20 @@ Each figure was measured by the make target in its row on the default build (N_M
 | synthesized netlist in Icarus with the ASAP7 cell models and a behavioural model of the RAM macro: reset from X with every control output known and `o_ro_data` at zero, and one top-level case against the model | pass | gate:evb_reset_held and gate:evb_reset_random pass; gate:evb_case_l1a_flood passes with the flops started at 0 or 1, 47 packets equal word for word with every CRC checked and 28 APB results and completion cycles | `make gate BLOCK=evb` |
 | layout of the whole block with its macros at 360 MHz | pass | not run (`target:evb-layout`) | `make pnr` |
 
-`make synth BLOCK=evb` was last run on commit 188cb60 (19 min for the target beside a layout and a CI run, 1.0 GB peak): 168,212 cells, 31,587 flops, 19 macros and 89,055 um2, of which the macros take most, with 171 of 171 triplicated registers keeping their three copies.
-A first run on commit 6cbeb45, before the copy's framing tags were triplicated, gave 172,400 cells and the same worst slacks.
+`make synth BLOCK=evb` was last run on commit 6030f48, whose RTL is the RTL of the event buffer on main (17 min for the target beside a layout and test runs, 1.0 GB peak): 168,360 cells, 31,644 flops, 19 macros and 89,053 um2, of which the macros take most, with 172 of 172 triplicated registers keeping their three copies.
+The run before it, on commit 188cb60 before the ring's cut mark, gave 168,212 cells, 31,587 flops and the same worst slacks, and a first run on commit 6cbeb45, before the copy's framing tags were triplicated, gave 172,400 cells.
 
 | unit | cells | area (um2) | flops | macros | triplicated flops | worst setup slack at WC (ps) | worst hold slack at BC (ps) |
 |---|---|---|---|---|---|---|---|
-| u_timer | 818 | 127.3 | 168 | 0 | 168 | +1560.0 | +56.0 |
+| u_timer | 818 | 127.3 | 168 | 0 | 168 | +1604.8 | +56.0 |
 | u_input | 11,197 | 1,978.2 | 3,234 | 0 | 270 | +649.6 | +30.8 |
-| u_ring | 12,877 | 31,948.4 | 1,810 | 9 | 603 | +1365.2 | +18.3 |
-| u_trigger | 4,568 | 726.2 | 1,068 | 0 | 1,068 | +1417.3 | +27.8 |
-| u_pack | 93,370 | 13,983.1 | 16,852 | 0 | 6,798 | +1688.9 | +29.1 |
-| u_store | 2,998 | 33,944.0 | 0 | 10 | 0 | +1513.3 | -20.9 |
-| u_readout | 9,119 | 1,102.4 | 863 | 0 | 159 | +1492.6 | +31.0 |
-| u_cfg | 33,249 | 5,241.6 | 7,586 | 0 | 7,554 | +1113.7 | +32.4 |
-| top level | 16 | 3.4 | 6 | 0 | 6 | +897.7 | +27.8 |
+| u_ring | 13,372 | 32,017.0 | 1,867 | 9 | 657 | +1362.4 | +22.2 |
+| u_trigger | 4,582 | 729.1 | 1,068 | 0 | 1,068 | +1437.6 | +27.8 |
+| u_pack | 92,932 | 13,934.1 | 16,852 | 0 | 6,798 | +1727.7 | +28.7 |
+| u_store | 3,000 | 33,941.1 | 0 | 10 | 0 | +1560.3 | -20.9 |
+| u_readout | 9,170 | 1,100.4 | 863 | 0 | 159 | +1537.2 | +31.0 |
+| u_cfg | 33,273 | 5,222.2 | 7,586 | 0 | 7,554 | +1024.5 | +33.1 |
+| top level | 16 | 3.4 | 6 | 0 | 6 | +904.3 | +27.8 |
 
 `make gate BLOCK=evb` was last run on 2026-12-21 on the netlist of a `make synth BLOCK=evb` run on commit 8c32017, whose RTL is that of 188cb60 (7 min 42 s for the target, 2.2 GB peak per process in the Icarus build of the case testbench). That synthesis run wrote its netlist and then stopped on the hold check of its report (`target:evb-synth-hold`).
 The PDK's Verilog view of fakeram7_2048x39 writes the OR of the new word and the old one, so dv/gate/vae_gate_ram.sv takes its place in these checks.
