@@ -298,7 +298,7 @@ Settings and apply
 
 Software writes the shadow settings and then ``APPLY``.
 The apply is pending from the access cycle a of the ``APPLY`` write until the first boundary X at least 3 cycles later, with the rules of the Veronica-AE interface specification, section Configuration and swaps, for a stopped timer and a relock boundary.
-At X every shadow setting becomes active together, so crossing X and later crossings use the new values.
+At X every shadow setting becomes active together, so crossing X and later crossings use the new values, and a read of an active setting whose setup phase is in cycle X returns the new value.
 ``APPLY_STATUS`` reads the apply as no longer pending in cycle X, and an ``APPLY`` write whose access cycle is X starts the next apply.
 There are no checks at X, because every field is checked at its write.
 While the apply is pending, and in cycle X itself, writes to shadow settings stall, so a stalled write completes in cycle X + 1 at the earliest.
