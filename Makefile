@@ -15,9 +15,17 @@ LINT_CFG := rtl/lint/waivers.vlt
 FORMAT_FLAGS := rtl/lint/verible_format.flags
 RTL_SV := $(sort $(shell find rtl -name "*.sv"))
 
-ci: lint elab test formal mutants coverage
+# The checks before coverage run at the same time under one make -j$(JOBS). Each runner takes
+# the slots of its further jobs from make's jobserver, so all of them together stay at JOBS
+# jobs, and the runners with the longest chains start first. With -k a failing check does not
+# stop the others, so every one of them prints its summary.
+ci:
+	$(MAKE) -j$(JOBS) -k -Otarget ci-checks
+	$(MAKE) coverage
 
-.PHONY: all ci lint lint-format elab test test-unit test-model test-top formal formal-deep formal-deep-region formal-deep-words mutants mutants-draw mutants-equiv coverage sweep synth gate pnr clean
+ci-checks: test-top-vae formal mutants test-top-evb test-unit elab lint test-model
+
+.PHONY: all ci ci-checks lint lint-format elab test test-unit test-model test-top test-top-vae test-top-evb formal formal-deep formal-deep-region formal-deep-words mutants mutants-draw mutants-equiv coverage sweep synth gate pnr clean
 
 all: ci
 
@@ -55,10 +63,9 @@ elab:
 	BUILD=$(BUILD) BLOCK=evb N_MODULES=$(N_MODULES) EVENTS=$(EVENTS) yosys -q -l $(BUILD)/elab_evb.log -c syn/elab.tcl
 
 # TESTS
-# The unit scripts run beside the top-level cases and use the cores that the 100,000-crossing
-# case leaves idle.
+# The unit scripts and the top-level cases share JOBS slots.
 test: test-model
-	$(MAKE) -j2 -Otarget test-unit test-top
+	$(MAKE) -j$(JOBS) -Otarget test-top-vae test-top-evb test-unit
 
 test-model:
 	$(PYTHON) -m pytest -q dv/model dv/sw
@@ -70,9 +77,13 @@ test-unit:
 # The top-level cases are built with coverage, and make coverage reads what they left. The
 # 100,000-crossing case is the longest job of make ci, so it runs first and in a build without
 # coverage, and the coverage figures do not include it.
-test-top:
+test-top: test-top-vae test-top-evb
+
+test-top-vae:
 	$(PYTHON) dv/run_tests.py --build $(BUILD)/tb --jobs $(JOBS) --coverage \
 	  --plain '^fixed_latency_100k$$' --filter '^(?!sweep_)'
+
+test-top-evb:
 	$(PYTHON) dv/run_tests.py --block evb --build $(BUILD)/tb_evb --jobs $(JOBS) --coverage \
 	  --plain '^long_100k$$'
 

@@ -10,6 +10,7 @@ import sys
 import time
 
 from known import summarize
+from slots import Slots, child_env
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
@@ -27,7 +28,7 @@ def run_one(script, build, timeout):
     name = script.parent.name
     out_dir = build / name
     out_dir.mkdir(parents=True, exist_ok=True)
-    env = dict(os.environ, BUILD=str(out_dir), BUILD_DIR=str(out_dir), TMPDIR="/tmp")
+    env = dict(child_env(os.environ), BUILD=str(out_dir), BUILD_DIR=str(out_dir), TMPDIR="/tmp")
     log = out_dir / "run.log"
     start = time.monotonic()
 
@@ -79,12 +80,25 @@ def main():
         print(f"no {args.kind} scripts found")
         return 1
     results = {}
+    start = time.monotonic()
+    slots = Slots(args.jobs)
+
+    def held(script):
+        try:
+            return run_one(script, build, args.timeout)
+        finally:
+            slots.give()
+
+    # Each script waits for its slot here, so the scripts start in the order of the list.
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, script, build, args.timeout)
-                for script in start_order(args.kind, scripts)]
+        jobs = []
+        for script in start_order(args.kind, scripts):
+            slots.take()
+            jobs.append(pool.submit(held, script))
         for job in concurrent.futures.as_completed(jobs):
             name, ok, detail = job.result()
             results[f"{args.kind}:{name}"] = (ok, detail)
+    print(f"{args.kind}: {len(scripts)} scripts in {time.monotonic() - start:.0f} s")
     return summarize(results)
 
 

@@ -10,6 +10,7 @@ import sys
 import time
 
 from known import summarize
+from slots import Slots, child_env
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 GENERATOR = ROOT / "dv" / "model" / "gen_case.py"
@@ -201,6 +202,7 @@ def main():
         return 1
     pattern = re.compile(args.filter)
     results = {}
+    began = time.monotonic()
 
     # CASE LIST
     cases = {}
@@ -237,9 +239,11 @@ def main():
     # SCHEDULE
     # A build compiles with two jobs and takes two slots, but a lone build may start with one
     # slot free. Otherwise the builds could wait behind runs for as long as runs are left.
-    slots = max(1, args.jobs)
+    slots = Slots(args.jobs)
+    os.environ.update(child_env(os.environ))
     ready = []
     running = {}
+    held = {}
     prepared = {}
     executables = {}
     waiting = set(selected)
@@ -295,24 +299,29 @@ def main():
         return pool.submit(run_case, item, case_dir, executables[build_key(item)][0], args.seed,
                            args.timeout, coverage_of(item))
 
-    def fits(kind):
-        used = sum(2 if entry[1] == "build" else 1 for entry in running.values())
+    def take(kind):
         if kind != "build":
-            return used < slots
+            return slots.try_take(1)
         building = any(entry[1] == "build" for entry in running.values())
-        return used + 2 <= slots or (used < slots and not building)
+        return slots.try_take(2, minimum=2 if building else 1)
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=slots) as pool:
+    # Slots that make's other recipes give back are only seen by asking again, so the wait
+    # ends every half second while jobs are left to start.
+    with concurrent.futures.ThreadPoolExecutor(max_workers=slots.limit) as pool:
         while ready or running:
             ready.sort(key=lambda entry: entry[0], reverse=True)
             for entry in list(ready):
-                if fits(entry[1]):
+                taken = take(entry[1])
+                if taken:
                     ready.remove(entry)
-                    running[start(pool, entry[1], entry[2])] = entry
-            done, _ = concurrent.futures.wait(list(running),
+                    future = start(pool, entry[1], entry[2])
+                    running[future] = entry
+                    held[future] = taken
+            done, _ = concurrent.futures.wait(list(running), timeout=0.5 if ready else None,
                                               return_when=concurrent.futures.FIRST_COMPLETED)
             for future in done:
                 _, kind, item = running.pop(future)
+                slots.give(held.pop(future))
                 if kind == "generate":
                     try:
                         prepared[item] = future.result()
@@ -344,6 +353,7 @@ def main():
     for name in waiting:
         results.setdefault(f"{prefix}:{name}", (False, "never ran"))
 
+    print(f"{prefix}: {len(selected)} cases in {time.monotonic() - began:.0f} s")
     return summarize(results)
 
 

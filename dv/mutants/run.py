@@ -8,9 +8,12 @@ import pathlib
 import shutil
 import subprocess
 import sys
+import time
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1]))
 from known import known_failures  # noqa: E402
+from run_scripts import LONGEST_FIRST  # noqa: E402
+from slots import Slots, child_env  # noqa: E402
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = pathlib.Path(__file__).resolve().parent
@@ -81,7 +84,8 @@ def run_one(row, build_root, timeout):
     if lint.returncode != 0:
         return row["id"], "no-build", lint.stderr.strip().splitlines()[-1:]
     command, cwd = test_command(row["test"], tree, build)
-    env = dict(os.environ, BUILD=str(build / "work"), BUILD_DIR=str(build / "work"), TMPDIR="/tmp")
+    env = dict(child_env(os.environ), BUILD=str(build / "work"), BUILD_DIR=str(build / "work"),
+               TMPDIR="/tmp")
     try:
         proc = subprocess.run(command, cwd=cwd, env=env, capture_output=True, text=True,
                               timeout=timeout)
@@ -113,13 +117,31 @@ def main():
         selected = [row for row in rows if row["id"] == args.only]
     skipped = [row for row in rows if row["unit"] not in units]
 
-    # The cfg unit script is the longest, so its mutants start first to shorten the run.
-    selected.sort(key=lambda row: row["unit"] != "cfg")
+    # Mutants start in the order of their unit scripts' run times, longest first.
+    order = LONGEST_FIRST["unit"]
+
+    def rank(row):
+        kind, _, name = row["test"].partition(":")
+        return order.index(name) + 1 if kind == "unit" and name in order else 0
+
+    selected.sort(key=rank)
     build_root = pathlib.Path(args.build).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
     results = {}
+    began = time.monotonic()
+    slots = Slots(args.jobs)
+
+    def held(row):
+        try:
+            return run_one(row, build_root, args.timeout)
+        finally:
+            slots.give()
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run_one, row, build_root, args.timeout) for row in selected]
+        jobs = []
+        for row in selected:
+            slots.take()
+            jobs.append(pool.submit(held, row))
         for job in concurrent.futures.as_completed(jobs):
             mutant, status, detail = job.result()
             results[mutant] = (status, detail)
@@ -138,6 +160,7 @@ def main():
             print(f"{row['id']} {row['unit']} waived: {row['waiver']}")
     for row in skipped:
         print(f"{row['id']} {row['unit']} not run: unit has not joined CI")
+    print(f"mutants: {len(selected)} run in {time.monotonic() - began:.0f} s")
     print(f"{killed} passed, {bad} failed")
     return 1 if bad or not selected else 0
 
