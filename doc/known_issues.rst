@@ -7,7 +7,7 @@ Test runners read the identifier in the first literal of each item, so a listed 
 Missed targets
 --------------
 
-- ``target:pnr-sched-alloc``: the sched_alloc slice (vae_alloc at N_MODULES 1 and N_LANES 4) has no layout that meets the pass criteria after two runs. The better run, at 40% utilization, met setup by +147.2 ps and hold after clock-tree synthesis and then stopped in global routing with an overflow of 7,334. Both runs used a wrapper that fed the 1,258 bits of its queue registers straight from input ports, and those paths took 15,518 and 17,904 hold buffers, because the SDC launches inputs from the ideal clock edge while the flops sit behind the clock tree. In the design these registers are vae_tbuf's, on the same clock tree. syn/vae_alloc_slice.sv now loads them through a narrow port (96 input bits), as the cfg_wbank_dense wrapper loads its bank words, and the new wrapper has not been laid out.
+The concentrator has no missed target. The event buffer's are listed under Event buffer.
 
 Failing tests
 -------------

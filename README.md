@@ -71,8 +71,7 @@ The release passed:
 
 The release did not pass:
 
-- `make pnr` for the sched_alloc slice, whose two runs failed on the hold buffering of its wrapper's input registers, in global routing and in clock-tree synthesis. The wrapper has been changed since and not laid out (`target:pnr-sched-alloc`).
-- `make pnr` for the cfg_wbank_group slice, which had no result because its run had not finished detailed routing at the end of that session. Its third start has passed since, on the release RTL of that slice (table under Layout).
+- `make pnr` for the sched_alloc and cfg_wbank_group slices at the time of the release. sched_alloc's two runs failed on the hold buffering of its former wrapper's input registers, and cfg_wbank_group's run had not finished. Both have passed since on the release RTL of their slices, sched_alloc with a wrapper that loads its queue registers through a narrow port (table under Layout), so every slice in the table now passes.
 - The units dense, sched and cfg were not laid out whole, because each is past what this machine can route even at its smallest size. They are laid out as slices, and some of their logic is in no slice (`weakness:pnr-slices`).
 - The `topn` case on the synthesized netlist fails with every flop started at X, because a three-valued simulation cannot resolve one BX bit that resets for either value of its voted copy (`gate:case_topn_x`). No routed netlist has been simulated.
 - Two scheduler proofs, sched_region and sched_words, are complete with four descriptor slots but bounded at 27 and 36 cycles with sixteen, the size of the design (`weakness:bounded-proofs`).
@@ -161,9 +160,9 @@ Each figure was measured by the make target in its row on the default build (N_M
 | triplicated registers that keep their three copies | all | 281 of 281 (11,740 flops per copy) | `make synth` |
 | synthesized netlist against the model in one top-level case, in Icarus with the ASAP7 cell models | pass | gate:case_topn passes with the flops started at 0 or 1; with the flops at X it fails (`gate:case_topn_x`) | `make pnr UNIT=gate` |
 | synthesized netlist started from X leaves reset with every control output known and the lanes at zero | pass | gate:reset_held and gate:reset_random pass | `make pnr UNIT=gate` |
-| worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 14 runs that passed (table under Layout); sched_alloc missed it in two runs (`target:pnr-sched-alloc`) | `make pnr UNIT=name` |
-| unrouted nets and router DRC violations, each unit or slice laid out | 0 | 0 unrouted and 0 DRC in all 14 | `make pnr UNIT=name` |
-| units laid out and passing | all seven | timer with health, input, conv and select whole, dense by its latent-column slice, sched by three of its four slices (sched_ring, sched_tbuf, sched_format) and not by sched_alloc (`target:pnr-sched-alloc`), cfg by cfg_apb, cfg_settings, cfg_swap, cfg_wbank_group, cfg_wbank_set and cfg_wbank_dense; some logic of dense, sched and cfg is in no slice (`weakness:pnr-slices`) | `make pnr` |
+| worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 15 runs in the table under Layout, one per unit or slice; sched_alloc missed it in two earlier runs with a former wrapper | `make pnr UNIT=name` |
+| unrouted nets and router DRC violations, each unit or slice laid out | 0 | 0 unrouted and 0 DRC in all 15 | `make pnr UNIT=name` |
+| units laid out and passing | all seven | timer with health, input, conv and select whole, dense by its latent-column slice, sched by its four slices (sched_ring, sched_tbuf, sched_alloc, sched_format), cfg by cfg_apb, cfg_settings, cfg_swap, cfg_wbank_group, cfg_wbank_set and cfg_wbank_dense; some logic of dense, sched and cfg is in no slice (`weakness:pnr-slices`) | `make pnr` |
 | proofs | all pass, depth stated | 7 pass: tmr_voter, bank_swap, sched_slots, sched_guarantee and sched_scan complete by k-induction; sched_region and sched_words complete with four descriptor slots and bounded at 27 and 36 cycles with sixteen (see [Proofs](doc/formal.rst) and `weakness:bounded-proofs`); `make formal-deep` to 90 cycles did not finish | `make formal` |
 
 The `make synth` rows come from a run with the eight units kept as hierarchy on commit 7cc1ffd, whose RTL and syn/ files are those of this release (716,814 cells, 94,072 flops, 96,664 um2, 1 h 40 min for the whole target on 2026-12-21 beside three layouts and the sweep, 3.2 GB peak).
@@ -201,7 +200,7 @@ Their cell and flop counts come from the synthesis step of `make pnr UNIT=name`,
 | | cfg_wbank_set | vae_wbank_set, the conv, bias and shift words of one bank with their decoders | 10,934 | 1,297 |
 | | cfg_wbank_dense | vae_wbank_dense_slice (syn/vae_wbank_dense_slice.sv), the dense slice read behind one group of 48 bank words that is written through one codeword port, utilization 30% | 22,843 | 5,330 |
 
-sched_alloc meets setup with +672.7 ps at WC and hold with +32.7 ps at BC before layout (OpenSTA run by hand on the netlist of the synthesis step of `make pnr UNIT=sched_alloc`, ideal clock), and 96 input bits reach its queue registers. The wrapper before it fed the 1,258 queue register bits straight from ports (28,166 cells, +623.3 ps and +13.7 ps), and the two sched_alloc runs under Layout used that wrapper. cfg_wbank_dense counted 14,192 cells and 3,458 flops without its wrapper. OpenSTA on the netlist of the synthesis step of the new wrapper (run by hand, ideal clock) gives +1,493.0 ps setup at WC and +17.2 ps hold at BC, and only the 48 bits of the write port reach flops from inputs. The runs of each slice are described under Layout.
+sched_alloc meets setup with +672.7 ps at WC and hold with +32.7 ps at BC before layout (OpenSTA run by hand on the netlist of the synthesis step of `make pnr UNIT=sched_alloc`, ideal clock), and 96 input bits reach its queue registers. The wrapper before it fed the 1,258 queue register bits straight from ports (28,166 cells, +623.3 ps and +13.7 ps), and the first two sched_alloc runs under Layout used that wrapper. cfg_wbank_dense counted 14,192 cells and 3,458 flops without its wrapper. OpenSTA on the netlist of the synthesis step of the new wrapper (run by hand, ideal clock) gives +1,493.0 ps setup at WC and +17.2 ps hold at BC, and only the 48 bits of the write port reach flops from inputs. The runs of each slice are described under Layout.
 
 ### Layout
 
@@ -225,6 +224,7 @@ A unit laid out alone sees its inputs launched from an ideal clock edge while it
 | cfg_wbank_set | vae_wbank_set, the conv, bias and shift words of one bank | 7cc1ffd | 10,934 / 10,552 | 1,541.9 | 40.5% | +233.4 / +673.5 | +56.2 / +21.5 | 0 | 0 | 215 | 1 h 58 min with two threads beside two layouts, a synthesis and the sweep, 4.5 GB peak | pass |
 | cfg_wbank_dense | vae_wbank_dense_slice (syn/vae_wbank_dense_slice.sv), utilization 30% | b2b91ab | 22,843 / 24,905 | 4,209.5 | 32.4% | +1,182.4 / +1,534.3 | +38.8 / +6.9 | 0 | 0 | 655 | 1 h 44 min of flow steps over two starts, the second from global routing with three threads, 10.5 GB peak in detailed routing | pass |
 | cfg_wbank_group | vae_wbank_words, BASE 0, WORDS 48 | 5e6b6db | 17,233 / 16,565 | 2,150.7 | 40.4% | +103.0 / +536.9 | +64.0 / +25.9 | 0 | 0 | 558 | 1 h 26 min for the third start, from global routing with four threads, 7.1 GB peak | pass |
+| sched_alloc | vae_alloc_slice (syn/vae_alloc_slice.sv), N_MODULES 1, N_LANES 4 | 8c32017 | 31,563 / 31,386 | 3,864.6 | 41.0% | +249.5 / +760.3 | +84.6 / +31.7 | 0 | 0 | 1,319 | 1 h 13 min with four threads beside test runs, a synthesis and gate-level simulations, 10.2 GB peak in detailed routing | pass |
 
 The first cfg_apb run stopped in I/O placement because its 1,410 ports outnumbered the pin sites of a die at 40% utilization, so cfg_apb is laid out at 30%.
 The first dense_column run stopped in clock-tree synthesis, where the hold repair reached the default buffer limit with 1,025 endpoints still failing, and that led to syn/pnr_hold.tcl.
@@ -233,7 +233,7 @@ cfg_apb was laid out again on commit 814853e, because its read-data register now
 For every run in the table, `git diff` from its commit to this release shows no change in the RTL files of its unit, apart from those select assertions.
 cfg_wbank_set was started twice before and stopped by hand in detailed routing each time to free memory, and its third start passed.
 sched_tbuf passed in its first start.
-sched_alloc did not pass in its two runs, on commits 7cc1ffd and b054711 with the former wrapper (`target:pnr-sched-alloc`). The first, at 40% utilization and density 0.55 and resumed after a stop by hand in global routing, passed clock-tree synthesis with setup met by +147.2 ps and 15,518 hold buffers (31.4% new), nearly all on the paths from input ports into the wrapper's queue registers. Global routing then stopped with overflow on every layer after 30 iterations (7,334 in all, at most 30 horizontal and 28 vertical). The second, at 30% and density 0.40, stopped in clock-tree synthesis when the hold repair reached its buffer limit with 17,904 buffers and -47.5 ps left on the same paths. The wrapper now loads those registers through a narrow port, and it has not been laid out.
+sched_alloc did not pass in its first two runs, on commits 7cc1ffd and b054711 with the former wrapper. The first, at 40% utilization and density 0.55 and resumed after a stop by hand in global routing, passed clock-tree synthesis with setup met by +147.2 ps and 15,518 hold buffers (31.4% new), nearly all on the paths from input ports into the wrapper's queue registers. Global routing then stopped with overflow on every layer after 30 iterations (7,334 in all, at most 30 horizontal and 28 vertical). The second, at 30% and density 0.40, stopped in clock-tree synthesis when the hold repair reached its buffer limit with 17,904 buffers and -47.5 ps left on the same paths. The wrapper now loads those registers through a narrow port (commit 1a3b7d0). With it the third run, at the default 40% and density 0.55, passed in its first start on a clean copy of commit 8c32017, whose vae_alloc and wrapper are those of commit 1a3b7d0, with 1,319 hold buffers and 0 violations after the fifth detailed-routing iteration. A run of this wrapper started in the session before was cut off in detailed routing by a machine restart and has no result.
 cfg_wbank_dense passed in its fifth start with its present wrapper, which went on from the global routing of the fourth. Its design files are unchanged since commit b2b91ab.
 cfg_wbank_group passed in its third start on 2026-12-21, which went on from the global routing of the second with four threads. Its first start was stopped by hand in detailed routing to free memory, and its second was still in detailed routing at the end of the session before, with 629 violations at 80% of its fourth detailed-routing iteration. The third went from 6,125 violations after the first iteration to none after the seventh. Its RTL file, rtl/cfg/vae_wbank_words.sv, is unchanged since commit 5e6b6db.
 
