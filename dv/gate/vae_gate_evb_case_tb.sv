@@ -153,6 +153,8 @@ module vae_gate_evb_case_tb
   longint expect_first[];  // O lines, cycle from crossing 0 phase 0
   bit has_first[];
   int expect_irq[];  // by crossing, -1 without
+  longint irq_change_cycle[$];  // L lines, cycle from crossing 0 phase 0
+  int irq_change_level[$];
   int expect_busy[];
   bit window_at[];  // G lines, per cycle from crossing 0 phase 0
   int windows;
@@ -174,6 +176,8 @@ module vae_gate_evb_case_tb
   int unsigned first_words_compared;
   int unsigned crcs_checked;
   int unsigned levels_compared;
+  longint irq_cycles_compared;
+  longint irq_cycles_differing;
   int unsigned apb_compared;
   int unsigned apb_cycles_compared;
   int unsigned apb_cycles_moved;
@@ -619,6 +623,23 @@ module vae_gate_evb_case_tb
         end else begin
           windows++;
           for (longint t = index; t < index + value; t++) window_at[t] = 1'b1;
+        end
+      end
+      "L": begin
+        value = -1;
+        index = 0;
+        if (tokens.size() == 4 && read_time(1, number)) begin
+          index = parsed_time;
+          value = to_int(tokens[3], "level", number);
+        end
+        if (tokens.size() != 4 || bad_field || value < 0 || value > 1 || index < -longint'(PHASES) ||
+            index >= longint'(last_crossing + 1) * longint'(PHASES))
+          tb_error($sformatf("expect line %0d: bad L line", number));
+        else if (irq_change_cycle.size() != 0 && index <= irq_change_cycle[irq_change_cycle.size()-1])
+          tb_error($sformatf("expect line %0d: L lines out of cycle order", number));
+        else begin
+          irq_change_cycle.push_back(index);
+          irq_change_level.push_back(value);
         end
       end
       "Z": begin
@@ -1111,6 +1132,30 @@ module vae_gate_evb_case_tb
     end
   endfunction
 
+  // INTERRUPT TRACE
+  // From the first L line on, o_irq is compared in every cycle. One mismatch is counted per
+  // run of differing cycles.
+  int irq_next;
+  int irq_expected;
+  bit irq_differs;
+
+  function automatic void check_irq_trace(longint index);
+    if (irq_change_cycle.size() == 0 || index < irq_change_cycle[0]) return;
+    if (irq_next < irq_change_cycle.size() && irq_change_cycle[irq_next] == index) begin
+      irq_expected = irq_change_level[irq_next];
+      irq_next++;
+    end
+    irq_cycles_compared++;
+    if (irq === 1'(irq_expected)) begin
+      irq_differs = 1'b0;
+      return;
+    end
+    irq_cycles_differing++;
+    if (!irq_differs)
+      mismatch($sformatf("cycle %0d: o_irq %b, expected %0d from the L lines", index, irq, irq_expected));
+    irq_differs = 1'b1;
+  endfunction
+
   // ONE CYCLE OF CHECKS
   function automatic void check_cycle(longint index);
     int crossing;
@@ -1188,6 +1233,9 @@ module vae_gate_evb_case_tb
              packets_seen, packets_cut, packets_crc_bad, words_taken, events_chained);
     $display("NOTE %0d APB completion cycles compared, %0d moved by an earlier access", apb_cycles_compared,
              apb_cycles_moved);
+    if (irq_change_cycle.size() != 0)
+      $display("NOTE o_irq compared in %0d cycles against %0d L lines, %0d cycles differ", irq_cycles_compared,
+               irq_change_cycle.size(), irq_cycles_differing);
     if (aborted) ending = ", stopped early";
     $display("%s: %0d packets compared, %0d first-word cycles, %0d CRCs checked, %0d APB results, %0d levels, %0d mismatches, %0d testbench errors%s",
              passed ? "PASS" : "FAIL", packets_compared, first_words_compared, crcs_checked, apb_compared,
@@ -1239,6 +1287,7 @@ module vae_gate_evb_case_tb
       @(negedge clk);
       receive(index);
       check_reset_outputs(index);
+      check_irq_trace(index - longint'(PREROLL_CYCLES));
       if (index >= PREROLL_CYCLES) check_cycle(index - PREROLL_CYCLES);
       if (index % 500 == 499) begin
         $display("NOTE cycle %0d", index + 1);

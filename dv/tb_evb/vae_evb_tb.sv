@@ -161,6 +161,9 @@ module vae_evb_tb
   bit uses_ram;
 
   int expect_irq[int];  // by crossing
+  int irq_change_at[longint];  // L lines, cycle from crossing 0 phase 0
+  longint irq_trace_first;
+  longint irq_trace_last;
   int expect_busy[int];
   logic [31:0] expect_apb_data[int];
   logic [31:0] expect_apb_mask[int];
@@ -179,6 +182,8 @@ module vae_evb_tb
   int unsigned apb_cycles_compared;
   int unsigned apb_cycles_moved;
   int unsigned levels_compared;
+  longint irq_cycles_compared;
+  longint irq_cycles_differing;
   int unsigned upsets_done;
   longint window_cycles;
   longint window_words;
@@ -436,6 +441,22 @@ module vae_evb_tb
             window_at[t] = 1'b1;
           end
         end
+        "L": begin
+          int level;
+          if (tokens.size() != 4 || !read_time(tokens, 1, line_number, index) ||
+              !read_int(tokens[3], "level", line_number, level) || level < 0 || level > 1 ||
+              index < -longint'(PHASES) || index >= longint'(last_crossing + 1) * longint'(PHASES)) begin
+            tb_error($sformatf("expect line %0d: bad L line", line_number));
+            continue;
+          end
+          if (irq_change_at.num() != 0 && index <= irq_trace_last) begin
+            tb_error($sformatf("expect line %0d: L lines out of cycle order", line_number));
+            continue;
+          end
+          if (irq_change_at.num() == 0) irq_trace_first = index;
+          irq_trace_last = index;
+          irq_change_at[index] = level;
+        end
         "Z": begin
           if (tokens.size() != 2 || first < 0 || expect_total >= 0) begin
             tb_error($sformatf("expect line %0d: bad or second Z line", line_number));
@@ -507,6 +528,27 @@ module vae_evb_tb
     end
   endfunction
 
+  // INTERRUPT TRACE
+  // From the first L line on, o_irq is compared in every cycle, the cycles before crossing 0
+  // included. One mismatch is counted per run of differing cycles.
+  int irq_expected;
+  bit irq_differs;
+
+  function automatic void check_irq_trace(longint index);
+    if (irq_change_at.num() == 0 || index < irq_trace_first) return;
+    if (irq_change_at.exists(index)) irq_expected = irq_change_at[index];
+    irq_cycles_compared++;
+    if (irq === 1'(irq_expected)) begin
+      irq_differs = 1'b0;
+      return;
+    end
+    irq_cycles_differing++;
+    if (!irq_differs)
+      mismatch($sformatf("crossing %0d phase %0d: o_irq %0b, expected %0d from the L lines", crossing_of(index),
+                         phase_of(index), irq, irq_expected));
+    irq_differs = 1'b1;
+  endfunction
+
   // ONE CYCLE OF CHECKS
   function automatic void check_cycle(longint index);
     int crossing = int'(index / PHASES);
@@ -557,6 +599,9 @@ module vae_evb_tb
              packets_seen, packets_cut, packets_crc_bad, words_taken, events_chained);
     $display("NOTE %0d APB completion cycles compared, %0d moved by an earlier access", apb_cycles_compared,
              apb_cycles_moved);
+    if (irq_change_at.num() != 0)
+      $display("NOTE o_irq compared in %0d cycles against %0d L lines, %0d cycles differ", irq_cycles_compared,
+               irq_change_at.num(), irq_cycles_differing);
     if (uses_upset) $display("NOTE %0d upset(s) injected over %0d hook(s)", upsets_done, upset_count);
     if (upset_done != upsets_done) begin
       $display("ERROR the hooks applied %0d of %0d upsets", upset_done, upsets_done);
@@ -629,6 +674,7 @@ module vae_evb_tb
 
       @(negedge clk);
       check_reset_outputs(index);
+      check_irq_trace(index - longint'(PREROLL_CYCLES));
       if (index >= PREROLL_CYCLES) check_cycle(index - PREROLL_CYCLES);
       inject(index);
       if (aborted) break;
