@@ -336,6 +336,8 @@ class Model(case_file.ApbMaster):
         self.marks = []  # (cycle, arrival crossing) of every cut mark written
         self.now = -RESET_LEAD
         self.uncertain = False
+        self.applies = []  # cycle X of every apply
+        self.irq_out = 0
         self.reset_state()
 
     # RESET
@@ -468,6 +470,7 @@ class Model(case_file.ApbMaster):
         if self.apply_pending and t >= self.apply_min:
             self.apply_pending = False
             self.apply_cycle = t
+            self.applies.append(t)
             self.active = self.shadow.copy()
 
     # TRIGGER
@@ -968,6 +971,8 @@ class Model(case_file.ApbMaster):
         for k in self.irq_checks:
             for t in (CYCLES * k - 1, CYCLES * k, CYCLES * k + 1):
                 irq_cycles[t] = k
+        self.irq_changes = []
+        irq_pin = None
         for t in range(-RESET_LEAD, stop):
             self.now = t
             ready = self.ready_pin(t)
@@ -975,10 +980,18 @@ class Model(case_file.ApbMaster):
             after_reset = t - 1 in reset_cycles
             index = t + RESET_LEAD
 
+            # INTERRUPT FLOP
+            # o_irq shows the level of the bits held in the cycle before, so it is taken here,
+            # before anything of this cycle has changed them.
+            if self.irq_out != irq_pin:
+                irq_pin = self.irq_out
+                self.irq_changes.append((t, irq_pin))
+            if t in irq_cycles:
+                self.irq_checks[irq_cycles[t]].append(irq_pin)
+            self.irq_out = 0 if reset else self.irq_level()
+
             # HELD IN RESET
             if reset and after_reset:
-                if t in irq_cycles:
-                    self.irq_checks[irq_cycles[t]].append(0)
                 if t % CYCLES == 0 and t // CYCLES in self.busy_checks:
                     self.busy_checks[t // CYCLES] = 0
                 self.apb_cycle(t, False, True)
@@ -989,8 +1002,6 @@ class Model(case_file.ApbMaster):
                 continue
 
             # OUTPUTS OF THIS CYCLE
-            if t in irq_cycles:
-                self.irq_checks[irq_cycles[t]].append(0 if after_reset else self.irq_level())
             if t % CYCLES == 0 and t // CYCLES in self.busy_checks:
                 self.busy_checks[t // CYCLES] = 0 if after_reset else self.busy_out
             self.trace_valid[index] = self.out is not None
@@ -1084,6 +1095,7 @@ class Model(case_file.ApbMaster):
             levels = self.irq_checks[k]
             if len(set(levels)) == 1:
                 lines.append("I %d %d" % (k, levels[0]))
+        lines += ["L %d %d %d" % (t // CYCLES, t % CYCLES, level) for t, level in self.irq_changes]
         for k in sorted(self.busy_checks):
             if self.busy_checks[k] is not None:
                 lines.append("H %d %d" % (k, self.busy_checks[k]))

@@ -441,3 +441,57 @@ def test_strobe_error_in_the_cycle_of_a_clear_is_lost():
     assert read_result(expect, 1) == 0
     _, expect = run([("S", 3, 2), ("W", 3, 1, 0x008, 1 << 8), ("R", 4, 0, gen.COUNTER["STROBE_ERR"]), ("Q", 12)])
     assert read_result(expect, 1) == 1
+
+
+# INTERRUPT OUTPUT
+IRQ_ENABLE = 0x01C
+
+
+def irq_lines(expect):
+    return [tuple(int(x) for x in line.split()[1:]) for line in expect if line.startswith("L ")]
+
+
+def test_irq_follows_the_bits_of_the_cycle_before():
+    # Each write has its access cycle in phase 1 and changes the bits held from phase 2
+    commands = [("W", 1, 0, IRQ_ENABLE, em.IRQ_STROBE), ("S", 3, 2), ("W", 5, 0, IRQ_STATUS, em.IRQ_STROBE),
+                ("S", 7, 2), ("W", 9, 0, IRQ_ENABLE, 0), ("W", 11, 0, IRQ_ENABLE, em.IRQ_STROBE), ("X", 13, 4, 2),
+                ("Q", 16)]
+    model, expect = run(commands)
+    assert irq_lines(expect) == [(-1, 0, 0), (3, 5, 1), (5, 3, 0), (7, 5, 1), (9, 3, 0), (11, 3, 1), (13, 5, 0)]
+    assert model.irq_changes[-1] == (em.CYCLES * 13 + 5, 0)
+
+
+def test_irq_line_needs_three_steady_cycles():
+    commands = [("W", 1, 0, IRQ_ENABLE, em.IRQ_STROBE), ("S", 3, 7), ("I", 4), ("I", 5), ("Q", 8)]
+    _, expect = run(commands)
+    # The bit is held from crossing 4 phase 0, so o_irq rises in phase 1
+    assert irq_lines(expect)[-1] == (4, 1, 1)
+    assert "I 5 1" in expect and not any(line.startswith("I 4 ") for line in expect)
+
+
+def test_event_in_the_access_cycle_of_its_clear_keeps_irq_high():
+    commands = [("W", 1, 0, IRQ_ENABLE, em.IRQ_STROBE), ("S", 3, 2), ("W", 3, 2, IRQ_STATUS, em.IRQ_STROBE),
+                ("Q", 6)]
+    _, expect = run(commands)
+    assert irq_lines(expect) == [(-1, 0, 0), (3, 5, 1)]
+
+
+# ACTIVE SETTINGS AT THE APPLY BOUNDARY
+@pytest.mark.parametrize("addr, shadow, value", [(0x060, 0x040, 200), (0x064, 0x044, 9), (0x068, 0x048, 0x5A),
+                                                 (0x06C, 0x04C, 3), (0x180, 0x100, 0x61), (0x3EC, 0x36C, 0x01020304)])
+@pytest.mark.parametrize("phase, new", [(7, False), (8, False), (9, True), (10, True)])
+def test_active_setting_read_in_the_apply_boundary_is_new(addr, shadow, value, phase, new):
+    # APPLY access in crossing 3 phase 3, so X is crossing 4 phase 0 (phase 9 of crossing 3)
+    old = {0x060: 100, 0x064: 0, 0x068: 0x33, 0x06C: 32, 0x180: 2, 0x3EC: 0}[addr]
+    model, expect = run([("W", 2, 0, shadow, value), ("W", 3, 2, 0x00C, 1), ("R", 3, phase, addr), ("Q", 8)])
+    assert model.applies == [em.CYCLES * 4]
+    assert model.apb_ops[2]["setup"] == em.CYCLES * 3 + phase
+    assert read_result(expect, 2) == (value if new else old)
+
+
+@pytest.mark.parametrize("name", ["irq_apply_edges", "irq_apply_edges_m1_e4"])
+def test_irq_apply_edges_case_meets_its_rules(name):
+    # The case's own check compares the model with the apply cycles, read values and edges it derives
+    scenario, model, expect = gen.build(name)
+    assert scenario.results[0].startswith("%d applies" % len(model.applies))
+    assert len(irq_lines(expect)) == 10
