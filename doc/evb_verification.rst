@@ -53,6 +53,8 @@ Expectation
      - APB result and completion cycle, one pair for every operation
    * - ``I k level``, ``H k level``
      - ``o_irq`` and ``o_busy`` at phase 0 of crossing k
+   * - ``L k p level``
+     - ``o_irq`` is level from crossing k phase p up to the next ``L`` line, in file order and in increasing cycles
    * - ``G k p n``
      - a window of n cycles in which a stored packet is not yet completely sent; the testbench fails the case when the share of ready cycles with a valid word over all windows is below 95.0%
    * - ``Z n``
@@ -60,6 +62,7 @@ Expectation
    * - ``C n i0 i1 ..``
      - the reads of operations i0, i1, ... add up to n
 
+The ``L`` line of the event buffer gives interrupt levels and is unrelated to the lane line of the concentrator.
 The receiver also checks on every packet the length field, ``o_ro_last``, the CRC-32 against f, the event number sequence with the miss field, the hold rule under backpressure and the outputs after reset.
 
 Model conventions
@@ -68,8 +71,12 @@ Model conventions
 The model runs every cycle, because misses under backpressure depend on the exact cycle of each store read.
 An event counted in cycle n, such as ``L1A`` in cycle s or ``RING_CORR`` in P1 + 10, is applied after the APB access of cycle n, so a read set up in n + 1 sees it and a ``CTRL.CLEAR`` in cycle n loses it.
 
-We write an ``I`` line only where the interrupt level is the same in the cycle before phase 0, in phase 0 and in the cycle after.
-This keeps the lines independent of whether ``o_irq`` follows the interrupt bits with one or two cycles of delay.
+``o_irq`` is modelled as a flop of ``|(IRQ_STATUS & IRQ_ENABLE)``, so in cycle n it shows the bits held in cycle n - 1, and it is low in the cycle after every reset edge.
+A bit set or cleared in cycle n is therefore seen on ``o_irq`` from cycle n + 2.
+The model writes an ``L`` line for the first cycle with ``i_rst_n`` high and one for every cycle in which the level changes, for every generated case.
+
+We still write an ``I`` line only where the interrupt level is the same in the cycle before phase 0, in phase 0 and in the cycle after.
+These lines pass with one or two cycles of delay, and the ``L`` lines pin the cycle.
 
 RAM words that the testbench leaves unknown (``M`` or the random start) and words written in the first cycle of a reset are unknown to the model.
 The model stops with an error when a packet needs one, so every case reads only rows written since the start.
@@ -161,6 +168,9 @@ Cases
    * - ``register_edges_m1``, ``register_edges_m2``, ``register_edges_m3``
      - 1/32, 2/32, 3/32
      - reads and writes of the pages of missing modules up to 0xF00 (page 3 at every register offset and at 0x70 and 0x74), of every unmapped word of the existing pages and of the global space, addresses with bits 1:0 set, error writes that complete at once while an apply is pending, and every register read back afterwards
+   * - ``irq_apply_edges``, ``irq_apply_edges_m1_e4``
+     - 3/32, 1/4
+     - every active setting (the four active global settings and each module's active ``MODE`` and ``THRESHOLD`` words) read in a setup phase in X - 1, X and X + 1 of its own applies, then ``o_irq`` raised by an L1A error and a strobe error, lowered by a write-1-to-clear, kept high by a strobe error in the access cycle of its clear, masked and unmasked by ``IRQ_ENABLE`` writes and lowered by a reset. The generator stops when the model's apply cycles, read values or ``o_irq`` edges differ from the ones it derives from the rules
    * - ``long_100k``
      - 3/32
      - 100,000 crossings with L1As at 1 in 40 on average and bursts past the store depth, random backpressure with long stalls, a BCR, a link loss, a realign, a relock and an ``L1_LATENCY`` change, with ``G`` windows; about a minute to generate
@@ -286,6 +296,7 @@ Other checks
 - In every cycle after a cycle with ``i_rst_n`` low, up to and including the first cycle with ``i_rst_n`` high, ``o_ro_valid``, ``o_ro_last``, ``o_busy``, ``o_irq`` and ``o_pready`` are low and ``o_ro_data`` is zero. One mismatch is counted per reset.
 - ``A``, ``E`` and ``C`` lines are checked as in the concentrator's testbench. An ``E`` line is compared only when the setup phase of its operation is where the model puts it, and an access that meets no reset must complete within 36 cycles of its setup phase.
 - ``I`` and ``H`` lines compare ``o_irq`` and ``o_busy`` at phase 0 of their crossing.
+- From the cycle of the first ``L`` line to the end of the case, ``o_irq`` is compared in every cycle, reset cycles and the cycles before crossing 0 included. One mismatch is counted for each run of cycles that differ.
 - Inside the union of the ``G`` windows the testbench counts the cycles with ``i_ro_ready`` high and among them those with ``o_ro_valid`` high.
 - ``Z`` is compared with the number of complete and cut packets. A packet still open at the end of the case is not counted.
 
@@ -319,6 +330,8 @@ Results
      - printed when the case has ``G`` lines, and the case fails below 95.0%
    * - ``NOTE receiver: ...``
      - packets seen, cut and with a failing CRC, words taken and event numbers chained
+   * - ``NOTE o_irq compared ...``
+     - cycles compared against the ``L`` lines and cycles that differ
    * - ``PASS: ...`` or ``FAIL: ...``
      - the verdict, with packets compared, first-word cycles, APB results and levels
 

@@ -1044,6 +1044,123 @@ def case_register_edges(s):
     s.command("Q", k + 80)
 
 
+def case_irq_apply_edges(s):
+    n = s.n_modules
+    rng = s.rng
+
+    # Active settings with their shadow addresses and reset values
+    shadow = {0x060: G_L1_LATENCY, 0x064: G_BCR, 0x068: G_LINK, 0x06C: G_BUSY}
+    active = {0x060: 100, 0x064: 0, 0x068: 0x33, 0x06C: s.events}
+    for m in range(n):
+        shadow[page(m, 0x80)] = page(m, 0x00)
+        active[page(m, 0x80)] = mode_word(2)
+        for w in range(12):
+            shadow[page(m, 0xC0 + 4 * w)] = page(m, 0x40 + 4 * w)
+            active[page(m, 0xC0 + 4 * w)] = 0
+
+    def new_value(addr):
+        while True:
+            if addr == 0x060:
+                value = int(rng.integers(8, 501))
+            elif addr == 0x064:
+                value = int(rng.integers(0, 16))
+            elif addr == 0x068:
+                value = int(rng.integers(0, 256))
+            elif addr == 0x06C:
+                value = int(rng.integers(0, s.events + 1))
+            elif addr & 0xFF == 0x80:
+                value = mode_word(int(rng.integers(0, 3)), int(rng.integers(0, 7)))
+            else:
+                value = int(rng.integers(0, 1 << 32)) & em.THRESHOLD_MASK
+            if value != active[addr]:
+                return value
+
+    # READS NEXT TO THE APPLY BOUNDARY
+    # The APPLY access is in phase 3 of crossing k, so X is the boundary of crossing k + 1.
+    # Reads set up in X - 1 and X + 1 share one apply, and the read in X takes another.
+    reads = []
+    applies = []
+    k = 2
+    for addr in active:
+        for offsets in ((-1, 1), (0,)):
+            value = new_value(addr)
+            s.at(k, 0)
+            s.write(shadow[addr], value)
+            s.apply()
+            x = CYCLES * (k + 1)
+            applies.append(x)
+            for offset in offsets:
+                s.cursor = x + offset
+                reads.append((s.read(addr), x + offset, active[addr] if offset < 0 else value))
+            active[addr] = value
+            k += 2
+
+    # INTERRUPT EDGES
+    # A bit set or cleared in cycle n is held from n + 1 and seen on o_irq from n + 2.
+    edges = [(-CYCLES, 0)]
+    k += 2
+    s.at(k, 0)
+    s.write(IRQ_ENABLE, em.IRQ_L1A_ERR | em.IRQ_STROBE)
+
+    # Second L1A of a crossing, sampled and counted in phase 5
+    s.l1a(k + 2, 1)
+    s.l1a(k + 2, 4)
+    edges.append((CYCLES * (k + 2) + 7, 1))
+
+    # Write-1-to-clear with its access in phase 1
+    s.at(k + 4, 0)
+    s.write(IRQ_STATUS, em.IRQ_L1A_ERR)
+    edges.append((CYCLES * (k + 4) + 3, 0))
+
+    # A strobe error counted in the access cycle of its write-1-to-clear keeps the bit
+    s.command("S", k + 6, 2)
+    s.at(k + 6, 2)
+    s.write(IRQ_STATUS, em.IRQ_STROBE)
+    edges.append((CYCLES * (k + 6) + 5, 1))
+    s.at(k + 8, 0)
+    s.write(IRQ_STATUS, FULL)
+    edges.append((CYCLES * (k + 8) + 3, 0))
+
+    # Masked and unmasked by IRQ_ENABLE
+    s.command("S", k + 10, 2)
+    edges.append((CYCLES * (k + 10) + 5, 1))
+    s.at(k + 12, 0)
+    s.write(IRQ_ENABLE, em.IRQ_L1A_ERR)
+    edges.append((CYCLES * (k + 12) + 3, 0))
+    s.at(k + 14, 0)
+    s.write(IRQ_ENABLE, em.IRQ_L1A_ERR | em.IRQ_STROBE)
+    edges.append((CYCLES * (k + 14) + 3, 1))
+
+    # Reset from phase 4, o_irq low from the cycle after the first reset edge
+    s.command("X", k + 16, 4, 3)
+    edges.append((CYCLES * (k + 16) + 5, 0))
+    s.at(k + 18, 0)
+    s.write(IRQ_ENABLE, em.IRQ_L1A_ERR)
+    s.l1a(k + 20, 2)
+    s.l1a(k + 20, 6)
+    edges.append((CYCLES * (k + 21), 1))
+    for kk in range(k + 1, k + 25, 2):
+        s.irq(kk)
+    s.at(k + 24, 0)
+    s.counters()
+    last = k + 30
+    s.command("Q", last)
+
+    def check(model, expect):
+        if model.applies != applies:
+            raise ValueError("applies at %s, expected %s" % (model.applies[:4], applies[:4]))
+        for op, cycle, value in reads:
+            entry = model.apb_ops[op]
+            if entry["setup"] != cycle or entry["err"] or entry["rdata"] != value:
+                raise ValueError("read %d of %03x set up in cycle %d returns %08x, expected %08x in cycle %d" % (
+                    op, entry["addr"], entry["setup"], entry["rdata"], value, cycle))
+        if model.irq_changes != edges:
+            raise ValueError("o_irq changes %s, expected %s" % (model.irq_changes, edges))
+        return "%d applies with %d active setting reads next to X, o_irq changes in %d cycles" % (
+            len(applies), len(reads), len(edges) - 1)
+    s.require(check)
+
+
 CASES = {
     "basic": (3, 32, 1, case_basic),
     "basic_m1": (1, 32, 2, case_basic),
@@ -1074,6 +1191,8 @@ CASES = {
     "register_edges_m1": (1, 32, 26, case_register_edges),
     "register_edges_m2": (2, 32, 27, case_register_edges),
     "register_edges_m3": (3, 32, 43, case_register_edges),
+    "irq_apply_edges": (3, 32, 44, case_irq_apply_edges),
+    "irq_apply_edges_m1_e4": (1, 4, 45, case_irq_apply_edges),
     "long_100k": (3, 32, 21, case_long),
 }
 
