@@ -324,13 +324,13 @@ The run before it, on commit 188cb60 before the ring's cut mark, gave 168,212 ce
 | u_cfg | 33,273 | 5,222.2 | 7,586 | 0 | 7,554 | +1024.5 | +33.1 |
 | top level | 16 | 3.4 | 6 | 0 | 6 | +904.3 | +27.8 |
 
-`make gate BLOCK=evb` was last run on 2026-12-21 on the netlist of a `make synth BLOCK=evb` run on commit 8c32017, whose RTL is that of 188cb60 (7 min 42 s for the target, 2.2 GB peak per process in the Icarus build of the case testbench). That synthesis run wrote its netlist and then stopped on the hold check of its report (`target:evb-synth-hold`).
+`make gate BLOCK=evb` was last run on 2026-12-21 on the netlist of the `make synth BLOCK=evb` run on commit 6030f48, whose RTL is the event buffer's RTL on main, with the testbench of commit bdb7599 (30 min for the target at low priority beside a CI run, 7 min 42 s on an earlier run without it, 2.2 GB peak per process in the Icarus build of the case testbench). That synthesis run wrote its netlist and then stopped on the hold check of its report (`target:evb-synth-hold`).
 The PDK's Verilog view of fakeram7_2048x39 writes the OR of the new word and the old one, so dv/gate/vae_gate_ram.sv takes its place in these checks.
 It has the macro's pins, gives the word in the cycle after its read, writes the whole word, starts with random contents and gives random data after a cycle without a read, as the RTL model of vae_ram_1rw does.
 From a start with every flop at X the netlist leaves reset with every control output known, `o_ro_valid` low and `o_ro_data` at zero, with the inputs held and with random inputs (gate:evb_reset_held, gate:evb_reset_random, 200 cycles after reset each), and no macro sees an unknown enable, write enable or address after reset.
-With its flops started at 0 or 1 it passes the `l1a_flood` case against the reference model (gate:evb_case_l1a_flood, 7 min 17 s of simulation).
+With its flops started at 0 or 1 it passes the `l1a_flood` case against the reference model (gate:evb_case_l1a_flood), with `o_irq` compared in every cycle.
 That case has raw and zero-suppressed modules, an L1A in every crossing while `i_ro_ready` is low until the store is full, 73 misses, then a drain under random backpressure, and the testbench compared 47 packets word for word with every CRC checked, 1,729 words at 100.0% of the ready cycles in the drain window, 28 APB results and completion cycles and 123 `o_irq` and `o_busy` levels.
-We also ran two more cases by hand on the same netlist (`dv/gate/run_gate.py --block evb --case name`), and both pass: `packet_sizes`, twelve combinations of modes and the 45-word packet, with 49 packets and 258 APB results, and `reset_mid_packet`, a reset while a packet is on the stream, with 20 packets, one of them cut by the reset.
+We also ran more cases by hand (`dv/gate/run_gate.py --block evb --case name`), and all pass. On the 6030f48 netlist `relock_cuts` passes with 50 packets, the header-only packets of cut copies and the cut mark included (16 min of simulation), and `irq_apply_edges` passes with every `o_irq` edge. On the netlist of commit 8c32017, before the cut mark, `packet_sizes` passed with twelve combinations of modes and the 45-word packet (49 packets and 258 APB results), and `reset_mid_packet`, a reset while a packet is on the stream, with 20 packets, one of them cut by the reset.
 A copy of the macro model changed by hand to write the OR, as the PDK's view does, fails `l1a_flood` from its first packet.
 The case was not run with the flops started at X, and no routed netlist has been simulated (`weakness:evb-gate`).
 
