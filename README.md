@@ -324,7 +324,7 @@ The run before it, on commit 188cb60 before the ring's cut mark, gave 168,212 ce
 | u_cfg | 33,273 | 5,222.2 | 7,586 | 0 | 7,554 | +1024.5 | +33.1 |
 | top level | 16 | 3.4 | 6 | 0 | 6 | +904.3 | +27.8 |
 
-`make gate BLOCK=evb` was last run on 2026-12-21 on the netlist of the `make synth BLOCK=evb` run on commit 6030f48, whose RTL is the event buffer's RTL on main, with the testbench of commit bdb7599 (30 min for the target at low priority beside a CI run, 7 min 42 s on an earlier run without it, 2.2 GB peak per process in the Icarus build of the case testbench). That synthesis run wrote its netlist and then stopped on the hold check of its report (`target:evb-synth-hold`).
+`make gate BLOCK=evb` was last run on 2026-12-21 on the netlist of the `make synth BLOCK=evb` run on commit 6030f48, whose RTL is the event buffer's RTL on main, with the testbench of commit bdb7599 (26 min for the target at low priority beside a CI run, 9 min on an earlier run beside test runs, 2.2 GB peak per process in the Icarus build of the case testbench). That synthesis run wrote its netlist and then stopped on the hold check of its report (`target:evb-synth-hold`).
 The PDK's Verilog view of fakeram7_2048x39 writes the OR of the new word and the old one, so dv/gate/vae_gate_ram.sv takes its place in these checks.
 It has the macro's pins, gives the word in the cycle after its read, writes the whole word, starts with random contents and gives random data after a cycle without a read, as the RTL model of vae_ram_1rw does.
 From a start with every flop at X the netlist leaves reset with every control output known, `o_ro_valid` low and `o_ro_data` at zero, with the inputs held and with random inputs (gate:evb_reset_held, gate:evb_reset_random, 200 cycles after reset each), and no macro sees an unknown enable, write enable or address after reset.
