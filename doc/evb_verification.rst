@@ -344,3 +344,26 @@ The options are those of the concentrator's runner (``--jobs``, ``--filter``, ``
 Results are named ``evb:NAME``, so the known-issues list can name an event buffer case apart from a concentrator case of the same name.
 When the design lacks the RAM macros, the runner builds without the RAM hooks and then also without the upset hooks, prints a note, and a case that needs them fails inside the testbench.
 Without ``--block`` the runner runs the concentrator as before.
+
+Gate-level checks
+-----------------
+
+``make gate BLOCK=evb`` runs ``dv/gate/run_gate.py --block evb`` on the netlist of ``make synth BLOCK=evb``, or on ``GATE_NETLIST``, in Icarus with the ASAP7 RVT cell models of the installed flow.
+The PDK's Verilog view of fakeram7_2048x39 writes the OR of the new and the old word, so ``dv/gate/vae_gate_ram.sv`` takes its place.
+It has the macro's pins, returns the word in the cycle after the read, writes the whole word, starts with random contents from ``+ram_seed`` and gives random data after a cycle without a read, as the RTL model of ``vae_ram_1rw`` does.
+It also counts every clock edge with an unknown enable, write enable or address once the testbench arms it, and both testbenches fail on any count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - check
+   * - ``gate:evb_reset_held``
+     - started from X with no initial values and the inputs held, every control output is known and ``o_ro_data`` is zero for 200 cycles after reset
+   * - ``gate:evb_reset_random``
+     - the same with random inputs
+   * - ``gate:evb_case_l1a_flood``
+     - the ``l1a_flood`` case against the model's ``expect.txt``, with the flops started at 0 or 1, in ``dv/gate/vae_gate_evb_case_tb.sv``
+
+Icarus cannot compile the testbench of ``dv/tb_evb``, so ``dv/gate/vae_gate_evb_case_tb.sv`` is a plain bench with the same receiver checks, the ``A``, ``E`` and ``C`` lines, the levels and the ``L`` lines.
+``--case name`` runs another case, and a case that needs the fault hooks (``U`` or ``V`` lines) cannot run on a netlist.
