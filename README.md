@@ -57,7 +57,7 @@ The ports and registers are specified in the [Veronica-AE interface specificatio
 ## Release 1.0
 
 This README describes release 1.0 of the concentrator (2026-12-21).
-Its RTL is the RTL of commit 7cc1ffd, and the later commits change only the model, the testbenches, the sched_alloc layout wrapper and the documents.
+Its RTL is the RTL of commit 7cc1ffd. The later commits leave every concentrator RTL file unchanged and add the event buffer (its own RTL, the one-port RAM wrapper and one lint waiver), and they change the model, the testbenches, the sched_alloc layout wrapper and the documents.
 The figures are in the results table under Measured results, each with the make target that measured it.
 
 The release passed:
