@@ -111,6 +111,7 @@ The crossing timer, its relock and flush, the BCR, the link frame, the CRC-8 and
 The crossing counter is 16 bits and wraps, and crossing 0 is the first crossing after the timer starts.
 A frame belongs to the crossing in which its sixth word arrives.
 A good frame is stored only when the aligner is locked after it and the timer runs, and when two good frames complete in one crossing the later one is kept.
+A relock boundary ends its crossing as any boundary does, so the frame stored in the crossing that it ends goes into that crossing's row, and the flush of the event buffer discards no frame. It acts only on the row write and the copies that it cuts (see Latency ring and Ring reads).
 
 We call the count of boundaries since the timer started, saturating at 1023, the start count S.
 In crossing c (counted from 0 at the start) S equals c while c is below 1023.
