@@ -83,7 +83,8 @@ The model stops with an error when a packet needs one, so every case reads only 
 The checks of a row whose write a relock cut read only its word 11, which holds the cut mark, so such a relock may fall in the first 512 crossings after an ``M`` fill.
 For ``relock_first_pass`` and ``reset_stale_row`` the generator finds the cut rows from a timer pass and stops when a module row or BX word read from a cut row is neither stale nor BX bad in the model, or when a copy that starts at such a relock is not cut.
 
-The generator leaves out the frames whose crossing is ended by a relock boundary, because the specification does not say whether the flush discards that crossing's captured frame.
+A relock boundary ends its crossing as any boundary does, so the model writes the frame stored in that crossing into its row and the generator keeps every such frame.
+A frame whose sixth word arrives in the relock boundary cycle belongs to the new crossing.
 
 The model takes every ``T`` line of one cycle as one pulse on the pin, as the testbench does, and the generator writes at most one ``T`` line per cycle.
 
@@ -219,6 +220,9 @@ Cases
    * - ``ram_cut_marks``
      - 3/32
      - relocks that cut the row writes in P + 1 to P + 3, L1As that read the cut rows, and single and double-bit errors in word 11 of the cut rows and of the rows three crossings later (tag, cut mark, check and BX bits) before their copies read them, then errors in stored words held back by a stall
+   * - ``relock_frames``
+     - 3/32
+     - 24 relocks, three with their strobes in each phase 0 to 7, so the crossings that they and the regular strobes' relocks end last 1 to 8 cycles. In every such crossing each module has a frame whose sixth word arrives in turn in each cycle of the crossing or in the relock boundary, with frames in the crossings before and after, and L1As read these rows through delays 0, 3 and 6 and also read the cut rows. The generator stops when a frame of such a crossing is not in the packet that reads its row, when a frame of a relock boundary is in the row before or when some crossing length and phase has no frame read with cell data, and it runs the cut-row check of ``relock_first_pass``
 
 Test plan cover points
 ----------------------

@@ -52,8 +52,6 @@ class Scenario(case_file.Script):
         self.cursor = 0
         self.operations = 0
         self.bcr_delay = 0
-        # Frames of a crossing that a relock ends are left out, see the case notes
-        self.skip_interrupted = True
         self.windows = False
         self.checks = []
 
@@ -168,7 +166,7 @@ def timeline(commands, stop, bcr_delay):
 
 
 def resolve_frames(scenario, stop):
-    crossing_at, bx_of, ends = timeline(scenario.commands, stop, scenario.bcr_delay)
+    crossing_at, bx_of, _ = timeline(scenario.commands, stop, scenario.bcr_delay)
     commands = []
     for k, p, m, gaps, codes, delay, bx, crc_flip, bx_offset in scenario.frames:
         if m >= scenario.n_modules:
@@ -185,8 +183,6 @@ def resolve_frames(scenario, stop):
                 else:
                     bx = (bx_of[(where[0], last)] + target[1] - last) % (vm.BX_MAX + 1)
             bx = (bx + bx_offset) % 4096
-        if scenario.skip_interrupted and where is not None and ends.get(where) == "relock":
-            continue
         commands.append(("F", k, p, m, gaps, vm.build_frame(bx, codes, crc_flip=crc_flip)))
     return commands
 
@@ -2112,6 +2108,106 @@ def case_relock_windows(s):
     s.command("Q", last)
 
 
+def case_relock_frames(s):
+    latency, delays = 10, [0, 3, 6]
+    modes = {0: mode_word(1, 0), 1: mode_word(2, 3), 2: mode_word(2, 6)}
+    thresholds = standard_thresholds(s)
+    quick_setup(s, latency=latency, modes=modes, thresholds=thresholds)
+    relocks = [(40 + 40 * i, i % 8) for i in range(24)]
+    last = relocks[-1][0] + 60
+    stop = CYCLES * (last + 1)
+    for k, p in relocks:
+        s.relock(k, p)
+    starts, ends = crossing_starts(s, stop)
+    source = shower_source(s)
+
+    # In every crossing that a relock ends, each module's sixth word lands in turn in each of its cycles or in
+    # the relock boundary, with a frame in the crossing before and one in the crossing after
+    planned, reserved, spans = [], [], {m: [] for m in range(s.n_modules)}
+    turns = {}
+    for (epoch, c), event in sorted(ends.items()):
+        if event != "relock":
+            continue
+        first, boundary = starts[(epoch, c)], starts[(epoch, c + 1)]
+        length = boundary - first
+        reserved.append((first - 12, boundary + 10))
+        for m in range(s.n_modules):
+            q = turns.get(length, 0) % (length + 1)
+            turns[length] = turns.get(length, 0) + 1
+            frames = [min(first - 1, first + q - 6), first + q] + ([boundary + 6] if q < length else [])
+            for end in frames:
+                if any(lo <= end and end - 5 <= hi for lo, hi in spans[m]):
+                    raise ValueError("frames overlap on module %d at cycle %d" % (m, end))
+                spans[m].append((end - 5, end))
+                codes = [int(code) for code in source(0, m)]
+                s.frame((end - 5) // CYCLES, (end - 5) % CYCLES, m, codes, delay=delays[m])
+                if end == first + q:
+                    planned.append((epoch, c if q < length else c + 1, m, length, q, codes))
+    s.stream(-1, last + 10, range(s.n_modules), source, delays=delays,
+             skip=lambda k, m: any(lo <= CYCLES * k + 6 and CYCLES * k + 1 <= hi for lo, hi in reserved))
+
+    # L1As that read the rows of these crossings and of the crossings after them through every delay, and
+    # the reads of the cut rows
+    targets = hit_cut_rows(s, stop, latency, delays)
+    taken = {(epoch, x + latency) for epoch, x in targets}
+    taken |= {(epoch, a + 1) for epoch, a, _ in cut_rows(s, stop)}
+    wanted = set(targets)
+    for (epoch, c), event in sorted(ends.items()):
+        if event != "relock":
+            continue
+        for x in sorted({c + 1 + d for d in delays} | {c + 2 + d for d in delays}):
+            if (epoch, x) in wanted:
+                continue
+            if (epoch, x + latency) in taken or (epoch, x + latency + 1) not in starts:
+                raise ValueError("the L1A for row X %d has no crossing of its own" % x)
+            taken.add((epoch, x + latency))
+            wanted.add((epoch, x))
+            first = starts[(epoch, x + latency)]
+            l1a_sampled(s, first + min(4, starts[(epoch, x + latency + 1)] - first - 1))
+            targets.append((epoch, x))
+    s.require(cut_row_check(s, stop, targets))
+
+    crossing_at, _, _ = timeline(s.commands, stop, s.bcr_delay)
+
+    def check(model, expect):
+        reads = {}
+        for seen in model.seen:
+            copy = seen.copy
+            if seen.state == 1 and not copy.before and not copy.cut:
+                reads[(crossing_at[copy.p1][0], copy.x)] = seen.words
+        covered, bx_bad, boundary_frames = set(), 0, 0
+        for epoch, row, m, length, q, codes in planned:
+            x = (row + 1 + delays[m]) & em.CROSSING_MASK
+            if (epoch, x) not in reads:
+                raise ValueError("no packet reads row %d of module %d" % (row, m))
+            words = reads[(epoch, x)]
+            header, subs = em.packet_flags(words)
+            if header & 4:
+                bx_bad += 1
+                continue
+            start = words.index(subs[m], 2)
+            sub = em.subpacket(m, modes[m] & 3, 0, (subs[m] >> 18) & 0xFFF, codes,
+                               em.threshold_cells(threshold_words(thresholds[m])))
+            if words[start:start + len(sub)] != sub:
+                raise ValueError("module %d: the frame of row %d ending in cycle %d of a %d-cycle crossing is not "
+                                 "in the packet of X %d" % (m, row, q, length, x))
+            covered.add((length, q))
+            if q == length:
+                boundary_frames += 1
+                before = reads.get((epoch, (x - 1) & em.CROSSING_MASK))
+                if before is None or not em.packet_flags(before)[1][m] & em.FLAG_NO_FRAME:
+                    raise ValueError("module %d: the frame of relock boundary %d is in the row before" % (m, row))
+        missing = {(j, q) for j in range(1, 9) for q in range(j + 1)} - covered
+        if missing:
+            raise ValueError("no frame read with cell data for (crossing cycles, phase) %s" % sorted(missing))
+        return "%d frames of crossings that a relock ends: %d read with cell data (%d from the relock boundary), " \
+            "%d with the BX bad" % (len(planned), len(planned) - bx_bad, boundary_frames, bx_bad)
+    s.require(check)
+    s.at(last - 10, 0)
+    s.counters()
+    s.command("Q", last)
+
+
 def case_reset_phases(s):
     rng = s.rng
     latency = 8
@@ -2295,6 +2391,7 @@ CASES.update({
     "reset_phases_m1_e4": (1, 4, 208, case_reset_phases),
     "upset_windows": (3, 32, 209, case_upset_windows),
     "ram_cut_marks": (3, 32, 210, case_ram_cut_marks),
+    "relock_frames": (3, 32, 211, case_relock_frames),
 })
 
 

@@ -380,6 +380,65 @@ def test_cut_row_is_stale_and_its_bx_bad_and_counts_only_a_double_bit_error():
     assert [model.module_counters[m]["BX_MISMATCH"] for m in range(3)] == [1, 1, 1]
 
 
+# FRAMES OF A CROSSING THAT A RELOCK ENDS
+def relock_frame_scenario(j, end, delays):
+    """Relock at P + j of crossing 40, a raw frame on every module with its sixth word at P + end."""
+    codes = {m: [(5 * i + 17 * m + j + end) & 0x7F for i in range(48)] for m in range(3)}
+
+    def build_case(s):
+        gen.quick_setup(s, latency=12, modes={m: gen.mode_word(1, d) for m, d in enumerate(delays)})
+        s.stream(-1, 34, range(3), gen.constant_source(0x11))
+        s.relock(40, j - 1)
+        start = 9 * 40 + end - 5
+        for m in range(3):
+            s.frame(start // 9, start % 9, m, codes[m], delay=delays[m])
+        # After the relocks of crossings 40 and 43, timer crossing c runs in testbench crossing c - 1
+        for x in sorted({41 + d for d in delays} | {42 + d for d in delays}):
+            s.l1a(x + 12 - 1, 3)
+        s.command("Q", 80)
+    return build_case, codes
+
+
+def module_codes(words, m):
+    """Flags of module m's subpacket and, for a raw subpacket with cell data, its 11 code words."""
+    header, subs = em.packet_flags(words)
+    i = words.index(subs[m], 2)
+    return subs[m] & 0x1F, words[i + 1:i + 12] if not subs[m] & 0x1F else None
+
+
+@pytest.mark.parametrize("j", range(1, 9))
+def test_frame_of_a_crossing_that_a_relock_ends_goes_into_its_row(j):
+    # Sixth word in each cycle P to P + j - 1 of the crossing, read through delays 0, 3 and 6
+    delays = (0, 3, 6)
+    for end in range(j):
+        build_case, codes = relock_frame_scenario(j, end, delays)
+        _, model, _ = scenario_run(build_case)
+        packets = {x.copy.x: x.words for x in model.seen}
+        for m, d in enumerate(delays):
+            flags, words = module_codes(packets[41 + d], m)
+            assert flags == 0 and words == em.pack_codes(codes[m])
+            # Row X = 42 is cut for j >= 6, so its BX is bad
+            assert module_codes(packets[42 + d], m)[0] & em.FLAG_NO_FRAME
+
+
+@pytest.mark.parametrize("j", range(1, 9))
+def test_frame_completing_in_the_relock_boundary_belongs_to_the_new_crossing(j):
+    delays = (2, 4, 6)
+    build_case, codes = relock_frame_scenario(j, j, delays)
+    _, model, _ = scenario_run(build_case)
+    packets = {x.copy.x: x.words for x in model.seen}
+    for m, d in enumerate(delays):
+        assert module_codes(packets[41 + d], m)[0] == em.FLAG_NO_FRAME
+        flags, words = module_codes(packets[42 + d], m)
+        assert flags == 0 and words == em.pack_codes(codes[m])
+
+
+def test_relock_frames_reads_every_phase_of_the_ended_crossings():
+    scenario, model, _ = gen.build("relock_frames")
+    assert scenario.results[0].startswith("18 cut rows")
+    assert scenario.results[1].startswith("144 frames of crossings that a relock ends: 143 read with cell data")
+
+
 def test_reset_stale_row_reads_the_old_run_without_the_mark(monkeypatch):
     scenario, model, _ = gen.build("reset_stale_row")
     assert scenario.results[0].startswith("3 cut rows: 9 module reads stale, 3 BX words bad, 3 copies cut")
