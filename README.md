@@ -75,7 +75,7 @@ The release did not pass:
 - The units dense, sched and cfg were not laid out whole, because each is past what this machine can route even at its smallest size. They are laid out as slices, and some of their logic is in no slice (`weakness:pnr-slices`).
 - The `topn` case on the synthesized netlist fails with every flop started at X, because a three-valued simulation cannot resolve one BX bit that resets for either value of its voted copy (`gate:case_topn_x`). No routed netlist has been simulated.
 - Two scheduler proofs, sched_region and sched_words, are complete with four descriptor slots but bounded at 27 and 36 cycles with sixteen, the size of the design (`weakness:bounded-proofs`).
-- The CI time aim of half an hour on two cores: `make ci` now takes 23.6 minutes on eight cores, but about 172 CPU minutes, so about an hour and a half on two (`weakness:ci-two-cores`).
+- The CI time aim of half an hour on two cores: `make ci` now takes 20.0 minutes on eight cores, but about 151 CPU minutes, so about an hour and a quarter on two (`weakness:ci-two-cores`).
 - No top-level case makes the latency watchdog count, because no stimulus that the specification allows makes a record late or missing (`weakness:watchdog-top-level`).
 
 ## Running
@@ -83,7 +83,7 @@ The release did not pass:
 The test command is `make ci`. It runs `lint`, `elab`, the model tests, the unit scripts, the top-level cases of both blocks, the proofs and the mutants side by side under one `make -j$(JOBS)`, and then `coverage` once all of them have passed.
 Each runner takes the slots of its further jobs from make's job server, so together they stay at `JOBS` slots (default `nproc`), and a failing check does not stop the others.
 `.ci/run` installs the Python packages (numpy, pytest, onnx, onnxruntime) into a virtual environment and runs it.
-One run of `.ci/run` on a clean clone of commit bdb7599 with an empty HOME passed in 23.6 minutes on the 8-core machine with `JOBS` at its default of 8, beside one gate-level simulation at low priority: 145 model tests, 14 unit scripts, 71 concentrator and 57 event buffer top-level cases, 10 proofs and 38 mutants killed. The concentrator's RTL has 100.0% of 1,220 lines and 100.0% of 1,178 branches covered with 24 of 24 cover points hit, and the event buffer's 100.0% of 648 lines and 99.9% of 770 branches with 45 of 45. The run took 172 CPU minutes (731% of one core). The later commits change documents only.
+One run of `.ci/run` on a clean clone of commit 5d6af9d with an empty HOME passed in 20.0 minutes on the otherwise idle 8-core machine with `JOBS` at its default of 8: 162 model tests, 14 unit scripts, 71 concentrator and 58 event buffer top-level cases, 10 proofs and 38 mutants killed. The concentrator's RTL has 100.0% of 1,220 lines and 100.0% of 1,178 branches covered with 24 of 24 cover points hit, and the event buffer's 100.0% of 648 lines and 99.9% of 770 branches with 45 of 45. The run took 151 CPU minutes (755% of one core). The later commits change documents only.
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices and Bitwuzla, Verible, and Python 3.11 must be on PATH.
 
 The top-level cases share one pool of `JOBS` slots (default `nproc`), and each case starts as soon as its stimulus and its build are ready.
@@ -155,7 +155,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | Verilator -Wall and slang on each shipped build, every waiver with a reason | clean | clean on the default build (one Verilator waiver and one slang flag, each with its reason) and on all 15 sweep builds | `make lint`, `make sweep` |
 | latches, combinational loops, undriven and multiply driven nets | none | none on the default build and on all 15 sweep builds | `make elab`, `make sweep` |
 | N_MODULES 1 to 3 and N_LANES 4 to 8 | every build passes | 15 of 15 (table under Parameter sweep) | `make sweep` |
-| CI run time on a clean clone | half an hour | 23.6 min on the 8-core machine with `JOBS=8`, 172 CPU minutes, so about 1 h 30 min on two cores (`weakness:ci-two-cores`) | `.ci/run` (`make ci`) |
+| CI run time on a clean clone | half an hour | 20.0 min on the 8-core machine with `JOBS=8`, 151 CPU minutes, so about 1 h 15 min on two cores (`weakness:ci-two-cores`) | `.ci/run` (`make ci`) |
 | setup slack at 2778 ps, slow corner (WC) | >= 0 | +271.3 ps, 0 failing endpoints, worst from the strobe port register through the timer's phase multiplexer into the allocator's DRR registers in u_sched; +519.5 ps from the inputs | `make synth` |
 | hold slack at the fast corner (BC), before clock-tree synthesis | >= 0 | +16.7 ps | `make synth` |
 | triplicated registers that keep their three copies | all | 281 of 281 (11,740 flops per copy) | `make synth` |
@@ -294,7 +294,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | figure | target | measured | make target |
 |---|---|---|---|
 | every valid L1A gives one packet in L1A order or one counted miss reported in the next header, over 100,000 crossings with L1As at 1 in 40 crossings on average, bursts past the store depth, random backpressure with long stalls, a BCR, a link loss, a realignment and an L1_LATENCY change | all | 2,675 packets and 5 misses for 2,680 valid L1As (39 L1A errors), every packet equal to the model and every gap in the event numbers equal to the next header's miss field | `make test` (evb:long_100k) |
-| packets equal to the bit-exact model, every CRC checked by the testbench receiver | all | 26,085 packets in 57 cases equal to the model word for word, each at its first-word cycle, 17,883 APB results, and `o_irq` compared in every cycle | `make test` (every evb case) |
+| packets equal to the bit-exact model, every CRC checked by the testbench receiver | all | 26,348 packets in 58 cases equal to the model word for word, each at its first-word cycle, 17,945 APB results, and `o_irq` compared in every cycle | `make test` (every evb case) |
 | cycles carrying a word while ready is high and a packet is stored | >= 95% | 99.9% (34,372 of 34,399 cycles) in evb:long_100k, 100.0% in evb:l1a_flood | `make test` (evb:long_100k, evb:l1a_flood) |
 | sampled L1A to the first header word, empty store, ready high | at most 45 cycles, exact figure in the specification | 35 cycles for a 45-word packet (the specification's P1 + 21 + R), and every first word of every case at the cycle the model gives | `make test` (evb:packet_sizes, every evb case) |
 | packets differing from the model with one TMR upset per crossing and one single-bit RAM error per 64 crossings over the ring and the store | 0 | 0 of 326 packets, with 2,980 upsets and 46 RAM errors over 3,020 crossings | `make test` (evb:upsets) |
