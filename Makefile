@@ -154,7 +154,7 @@ PNR_FLOW = $(MAKE) -s -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/confi
 
 pnr:
 	test -n "$(FLOW_HOME)"
-	@test -n "$(UNIT)" || { echo "make pnr needs UNIT: timer_health input conv dense select sched cfg sched_ring sched_tbuf sched_alloc sched_format dense_column cfg_wbank cfg_apb cfg_swap cfg_settings cfg_wbank_group cfg_wbank_set cfg_wbank_dense gate"; exit 1; }
+	@test -n "$(UNIT)" || { echo "make pnr needs UNIT: timer_health input conv dense select sched cfg sched_ring sched_tbuf sched_alloc sched_format dense_column cfg_wbank cfg_apb cfg_swap cfg_settings cfg_wbank_group cfg_wbank_set cfg_wbank_dense evb_ring evb_store_readout evb_pack evb_cfg gate"; exit 1; }
 	if [ "$(UNIT)" = gate ]; then \
 	  $(MAKE) gate; \
 	else \

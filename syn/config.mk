@@ -76,9 +76,11 @@ UNIT_PARAMS_cfg_swap = N_MODULES 1 N_LANES 4
 UNIT_PARAMS_cfg_settings = MODULE_INDEX 0 N_LANES 4
 # EVENT BUFFER
 # make synth BLOCK=evb synthesizes the event buffer with its RAM macros instead of the
-# concentrator. The flow blackboxes every cell of ADDITIONAL_LIBS, and the PDK's Verilog view of
-# the macro carries parameters that its liberty view lacks, so only its ports are declared here.
-ifeq ($(BLOCK),evb)
+# concentrator, and the evb_ units below lay out its units with their macros. The flow blackboxes
+# every cell of ADDITIONAL_LIBS, and the PDK's Verilog view of the macro carries parameters that
+# its liberty view lacks, so only its ports are declared here.
+EVB_UNIT := $(filter evb_%,$(UNIT))
+ifneq ($(filter evb,$(BLOCK))$(EVB_UNIT),)
 export DESIGN_NAME = vae_evb_top
 export DESIGN_NICKNAME = vae_evb_top
 export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell grep -v '^\s*$$' $(RTL_DIR)/evb.f)) \
@@ -91,6 +93,21 @@ else ifneq ($(BLOCK),)
 $(error BLOCK $(BLOCK) is not evb; leave it empty for the concentrator)
 endif
 
+# The whole event buffer at N_MODULES 1 and EVENTS 4 is still about 74,000 cells, so its units
+# are laid out instead: the ring with its macros, the store with its macros beside the readout,
+# the copy and the register unit.
+UNIT_TOP_evb_ring = vae_evb_ring
+UNIT_TOP_evb_store_readout = vae_evb_store_readout
+UNIT_TOP_evb_pack = vae_evb_pack
+UNIT_TOP_evb_cfg = vae_evb_cfg
+UNIT_FILES_evb_store_readout = $(SYN_DIR)/vae_evb_store_readout.sv
+UNIT_PARAMS_evb_ring = N_MODULES 1
+UNIT_PARAMS_evb_store_readout = EVENTS 4
+UNIT_PARAMS_evb_pack = N_MODULES 1
+UNIT_PARAMS_evb_cfg = N_MODULES 1 EVENTS 4
+# The ring's macros are 166.6 um tall, which the default die would not hold.
+UNIT_CORE_UTILIZATION_evb_ring = 25
+
 UNIT_PARAMS_cfg_wbank_group = BASE 0 WORDS 48
 
 # cfg_apb has more ports than the default die has pin sites, so its die is made larger.
@@ -100,7 +117,7 @@ UNIT_CORE_UTILIZATION_cfg_wbank_dense = 30
 
 ifneq ($(UNIT),)
 ifeq ($(UNIT_TOP_$(UNIT)),)
-$(error UNIT $(UNIT) is not one of: timer_health input conv dense select sched cfg sched_ring sched_tbuf sched_alloc sched_format dense_column cfg_wbank cfg_apb cfg_swap cfg_settings cfg_wbank_group cfg_wbank_set cfg_wbank_dense)
+$(error UNIT $(UNIT) is not one of: timer_health input conv dense select sched cfg sched_ring sched_tbuf sched_alloc sched_format dense_column cfg_wbank cfg_apb cfg_swap cfg_settings cfg_wbank_group cfg_wbank_set cfg_wbank_dense evb_ring evb_store_readout evb_pack evb_cfg)
 endif
 export DESIGN_NAME = $(UNIT_TOP_$(UNIT))
 export DESIGN_NICKNAME = $(UNIT)
