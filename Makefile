@@ -25,19 +25,23 @@ ci:
 
 ci-checks: test-top-vae formal mutants test-top-evb test-unit elab lint test-model
 
-.PHONY: all ci ci-checks lint lint-format elab test test-unit test-model test-top test-top-vae test-top-evb formal formal-deep formal-deep-region formal-deep-words mutants mutants-draw mutants-equiv coverage sweep synth gate pnr clean
+.PHONY: all ci ci-checks lint lint-vae lint-evb lint-format elab elab-vae elab-evb test test-unit test-model test-top test-top-vae test-top-evb formal formal-deep formal-deep-region formal-deep-words mutants mutants-draw mutants-equiv coverage sweep synth gate pnr clean
 
 all: ci
 
 # LINT
 # slang's useless-cast warning is waived because those casts are the ones Verilator's width
 # checks ask for, and the two tools cannot both be satisfied on the same line.
-lint:
+lint: lint-vae lint-evb
+	$(MAKE) -s lint-format
+
+lint-vae:
 	verilator --lint-only -Wall --top-module vae_top -GN_MODULES=$(N_MODULES) -GN_LANES=$(N_LANES) $(LINT_CFG) -F $(RTL_F)
 	cd rtl && slang -f vae.f --top vae_top -GN_MODULES=$(N_MODULES) -GN_LANES=$(N_LANES) -Wextra -Wno-useless-cast -Werror
+
+lint-evb:
 	verilator --lint-only -Wall --top-module vae_evb_top -GN_MODULES=$(N_MODULES) -GEVENTS=$(EVENTS) $(LINT_CFG) -F $(EVB_F)
 	cd rtl && slang -f evb.f --top vae_evb_top -GN_MODULES=$(N_MODULES) -GEVENTS=$(EVENTS) -Wextra -Wno-useless-cast -Werror
-	$(MAKE) -s lint-format
 
 # verible-verilog-format exits 0 on a parse error or a missing file when --verify is given,
 # so each file is formatted to a scratch file and compared instead.
@@ -57,9 +61,14 @@ lint-format:
 	exit $$status
 
 # ELABORATION
-elab:
+elab: elab-vae elab-evb
+
+elab-vae:
 	mkdir -p $(BUILD)
 	BUILD=$(BUILD) N_MODULES=$(N_MODULES) N_LANES=$(N_LANES) yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl
+
+elab-evb:
+	mkdir -p $(BUILD)
 	BUILD=$(BUILD) BLOCK=evb N_MODULES=$(N_MODULES) EVENTS=$(EVENTS) yosys -q -l $(BUILD)/elab_evb.log -c syn/elab.tcl
 
 # TESTS

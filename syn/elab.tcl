@@ -2,6 +2,10 @@
 set build [expr {[info exists ::env(BUILD)] ? $::env(BUILD) : "build"}]
 set block [expr {[info exists ::env(BLOCK)] ? $::env(BLOCK) : ""}]
 
+# make -j elab elaborates both blocks at the same time in one build folder, so each has its own
+# scratch files.
+set scratch [expr {$block eq "evb" ? "$build/elab_evb" : "$build/elab"}]
+
 # The event buffer is read with its RAM macros as black boxes, because its flop models hold
 # about 800,000 bits.
 if {$block eq "evb"} {
@@ -18,8 +22,8 @@ yosys hierarchy -check -top $top
 
 # read_slang ties an undriven net to x through a buffer, so look for those
 # before proc adds its own don't-care values
-yosys write_rtlil $build/elab_read.il
-set handle [open $build/elab_read.il r]
+yosys write_rtlil ${scratch}_read.il
+set handle [open ${scratch}_read.il r]
 set undriven 0
 set in_buf 0
 while {[gets $handle line] >= 0} {
@@ -35,7 +39,7 @@ while {[gets $handle line] >= 0} {
 }
 close $handle
 if {$undriven > 0} {
-  error "elab: $undriven undriven net(s), see $build/elab_read.il"
+  error "elab: $undriven undriven net(s), see ${scratch}_read.il"
 }
 
 yosys proc
@@ -61,9 +65,9 @@ yosys select -assert-none t:\$mem*
 set allowed_inputs {i_psel i_penable}
 set allowed_outputs {o_pready o_prdata o_pslverr}
 
-proc selected_ports {build command} {
-  yosys tee -q -o $build/elab_select.txt select -list {*}$command
-  set handle [open $build/elab_select.txt r]
+proc selected_ports {scratch command} {
+  yosys tee -q -o ${scratch}_select.txt select -list {*}$command
+  set handle [open ${scratch}_select.txt r]
   set ports {}
   while {[gets $handle line] >= 0} {
     if {[regexp "^$::top/(\\S+)\$" [string trim $line] -> port]} {
@@ -74,20 +78,20 @@ proc selected_ports {build command} {
   return $ports
 }
 
-set inputs [selected_ports $build "$top/i:*"]
+set inputs [selected_ports $scratch "$top/i:*"]
 if {[llength $inputs] == 0} {
   error "elab: no input port found for the path check"
 }
 
 # APB3 lets PREADY follow PSEL within the access cycle. If the walk misses that path it cannot
 # be trusted to find any other.
-if {[lsearch -exact [selected_ports $build "$top/w:i_psel %coe* $top/o:* %i"] o_pready] < 0} {
+if {[lsearch -exact [selected_ports $scratch "$top/w:i_psel %coe* $top/o:* %i"] o_pready] < 0} {
   error "elab: the cone walk does not see i_psel reach o_pready"
 }
 
 set paths 0
 foreach input $inputs {
-  foreach output [selected_ports $build "$top/w:$input %coe* $top/o:* %i"] {
+  foreach output [selected_ports $scratch "$top/w:$input %coe* $top/o:* %i"] {
     if {[lsearch -exact $allowed_inputs $input] >= 0
         && [lsearch -exact $allowed_outputs $output] >= 0} {
       continue
