@@ -94,7 +94,7 @@ test-top-vae:
 
 test-top-evb:
 	$(PYTHON) dv/run_tests.py --block evb --build $(BUILD)/tb_evb --jobs $(JOBS) --coverage \
-	  --plain '^long_100k$$'
+	  --plain '^long_100k$$' --filter '^(?!sweep_)'
 
 # PROOFS
 formal:

@@ -2395,6 +2395,94 @@ CASES.update({
 })
 
 
+# SWEEP CASES
+def sweep_case(s):
+    rng = s.rng
+    n, events = s.n_modules, s.events
+    delays = [0, 2, 5]
+
+    def modes(even, odd):
+        return {m: mode_word(odd if m % 2 else even, delays[m]) for m in range(n)}
+
+    # The store drains at about one word a cycle, so the case grows with the words that a full store holds.
+    burst = 110
+    release = burst + events + 8
+    drain = release + (events * (3 + 12 * n) * 4 // 3) // CYCLES + 20
+    end = drain + 80
+    last = end + 30
+
+    quick_setup(s, busy=events // 2, modes=modes(em.MODE_RAW, em.MODE_ZS), thresholds=standard_thresholds(s))
+    s.at(3, 0)
+    s.write(IRQ_ENABLE, FULL)
+    s.stream(-1, last + 10, range(n), shower_source(s), delays=delays)
+
+    # Mixed traffic
+    s.ready(20, 0, 30, int(rng.integers(1, 1 << 31)))
+    for k in range(25, burst - 4):
+        if rng.random() < 0.2:
+            s.l1a(k, int(rng.integers(0, 9)))
+
+    # Burst on a stalled stream, past the store depth
+    s.ready(burst - 2, 0, 100)
+    for k in range(burst, burst + events + 6):
+        s.l1a(k, int(rng.integers(0, 8)))
+    for k in range(burst - 4, release + 20):
+        s.busy(k)
+    s.at(burst + events + 2, 4)
+    s.read(STATUS)
+    s.read(COUNTER["MISS"])
+    s.ready(release, 0, 20, int(rng.integers(1, 1 << 31)))
+
+    # Modes swapped, so every module runs both raw and zero-suppressed
+    s.settings(release + 2, int(rng.integers(0, 9)), modes=modes(em.MODE_ZS, em.MODE_RAW))
+    s.ready(drain, 0, 30, int(rng.integers(1, 1 << 31)))
+    for k in range(drain, end):
+        if rng.random() < 0.2:
+            s.l1a(k, int(rng.integers(0, 9)))
+    s.ready(end, 0, 0)
+    for k in range(10, last, 10):
+        s.irq(k)
+
+    # One upset and one single-bit error in a stored word between its write and its read
+    upset = CYCLES * int(rng.integers(30, end)) + int(rng.integers(0, 9))
+    pin_at(s, "U", upset)
+    s.at(end + 20, 0)
+    s.command("C", [s.read(COUNTER["SEU"], 0)] + [s.read(page(m, 0xF0), 0) for m in range(n)])
+    s.counters()
+    s.command("Q", last)
+    model = model_pass(s, ReadLog)
+    words = []
+    for seen in model.seen:
+        copy = seen.copy
+        if seen.state != 1:
+            continue
+        for i in range(len(copy.words)):
+            first = copy.p1 + em.WRITE_OFFSET + i // em.STORE_MACROS + 1
+            read = model.store_reads.get((copy.p1, i))
+            if read is not None and read - 2 >= first:
+                words.append((copy, i, first, read))
+    if not words:
+        raise ValueError("no stored word waits long enough for a flip")
+    copy, i, first, read = words[int(rng.integers(0, len(words)))]
+    flip_word(s, int(rng.integers(first, read - 1)), "S", *em.store_location(copy.slot, i), random_bits(s, False))
+
+    def check(model, expect):
+        used = {mode for seen in model.seen if not seen.copy.before
+                for mode in (seen.copy.settings.module_mode(m) for m in range(n))}
+        counts = model.counters
+        if used != {em.MODE_RAW, em.MODE_ZS} or not counts["MISS"] or counts["STORE_CORR"] != 1:
+            raise ValueError("modes %s, %d missed, %d store words corrected" % (
+                sorted(used), counts["MISS"], counts["STORE_CORR"]))
+        return "%d packets in raw and zero-suppressed modes, %d missed, 1 store word corrected, 1 upset" % (
+            len(model.seen), counts["MISS"])
+    s.require(check)
+
+
+for _modules in range(1, 4):
+    for _index, _events in enumerate((4, 8, 16, 32)):
+        CASES["sweep_m%d_e%d" % (_modules, _events)] = (_modules, _events, 300 + 10 * _modules + _index, sweep_case)
+
+
 # UTILIZATION WINDOWS
 def windows(model, minimum=60):
     """Stretches of a backlog, from the first valid word to the end, long enough to measure throughput."""
