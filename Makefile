@@ -127,8 +127,9 @@ coverage:
 	$(PYTHON) dv/coverage_report.py --block evb --build $(BUILD)/tb_evb
 
 # PARAMETER SWEEP
+# BLOCK=evb sweeps the event buffer over N_MODULES and EVENTS in its own build folder.
 sweep:
-	$(PYTHON) dv/run_sweep.py --build $(BUILD)/sweep --jobs $(JOBS)
+	$(PYTHON) dv/run_sweep.py --build $(BUILD)/sweep$(if $(BLOCK),_$(BLOCK)) --jobs $(JOBS)$(if $(BLOCK), --block $(BLOCK))
 
 # IMPLEMENTATION
 # BLOCK=evb synthesizes the event buffer in its own build folder.
