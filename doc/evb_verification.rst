@@ -349,6 +349,24 @@ Results are named ``evb:NAME``, so the known-issues list can name an event buffe
 When the design lacks the RAM macros, the runner builds without the RAM hooks and then also without the upset hooks, prints a note, and a case that needs them fails inside the testbench.
 Without ``--block`` the runner runs the concentrator as before.
 
+Parameter sweep
+---------------
+
+``make sweep BLOCK=evb`` checks every size of the event buffer, ``N_MODULES`` 1 to 3 with ``EVENTS`` 4, 8, 16 and 32.
+For each of the 12 builds it runs ``make lint-evb`` and ``make elab-evb`` with both parameters passed on, and the case ``sweep_mM_eE`` of that size (``sweep_m1_e4``, ``sweep_m1_e8`` and so on up to ``sweep_m3_e32``), and it prints one table row per build.
+A build that fails lint, elab or its case, or whose case gives no result, fails the run.
+The sweep cases are generated from the model like every other case. They are left out of ``make ci`` to keep it within its time aim, because each needs a testbench build of its own, which takes about a minute.
+
+Each sweep case is a few hundred crossings long and contains:
+
+- modules 0 and 2 in raw mode and module 1 zero-suppressed, with random thresholds and delays 0, 2 and 5, and the modes swapped by an ``APPLY`` after the burst, so every module sends both kinds of subpacket,
+- random L1As in about one crossing in five with ``i_ro_ready`` 20 to 30% low,
+- a burst of ``EVENTS`` + 6 L1As in consecutive crossings with ready held low, so the store fills and the last events are missed, with ``BUSY_LEVEL`` at half of ``EVENTS`` and ``o_busy`` compared in every crossing around it,
+- one ``U`` line and one single-bit error in a stored word between its write and its read, placed from a model pass,
+- a ``C`` line on the SEU counters and a read of every counter at the end.
+
+The generator stops when the model sees only one of the two modes, no missed event, or a ``STORE_CORR`` count other than 1.
+
 Gate-level checks
 -----------------
 

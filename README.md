@@ -93,14 +93,14 @@ For this reason the coverage figures do not include that case.
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the default build of each block, and a check that every RTL file is unchanged by `verible-verilog-format` with the flags in rtl/lint/verible_format.flags |
-| `make elab` | Yosys reads each whole block (the event buffer with its RAM macros as black boxes) and refuses latches, loops, undriven and multiply driven nets |
+| `make lint` | Verilator -Wall and slang on the default build of each block (`make lint-vae` or `make lint-evb` for one block), and a check that every RTL file is unchanged by `verible-verilog-format` with the flags in rtl/lint/verible_format.flags |
+| `make elab` | Yosys reads each whole block (the event buffer with its RAM macros as black boxes) and refuses latches, loops, undriven and multiply driven nets (`make elab-vae` or `make elab-evb` for one block) |
 | `make test` | model self-tests, unit testbenches and top-level cases of both blocks against their reference models |
 | `make formal` | SymbiYosys proofs |
 | `make formal-deep` | the two bounded scheduler proofs to 90 cycles, one record lifetime (outside `make ci`, hours per proof) |
 | `make mutants` | the mutants of the units that have joined CI |
 | `make coverage` | line and branch coverage of the RTL over the top-level cases, and the test plan cover points, for each block |
-| `make sweep` | lint, elab and a top-level case for every N_MODULES and N_LANES (outside `make ci`, because it does not fit the CI time aim) |
+| `make sweep` | lint, elab and a top-level case for every N_MODULES and N_LANES, or with `BLOCK=evb` for every N_MODULES and EVENTS of the event buffer (outside `make ci`, because it does not fit the CI time aim) |
 | `make mutants-equiv` | the eqy proofs of the two mutants recorded as equivalent (outside `make ci`) |
 | `make synth` | synthesis for ASAP7 with the OpenROAD flow and timing at 2778 ps (`BLOCK=evb` for the event buffer) |
 | `make pnr UNIT=name` | place and route of one unit for ASAP7 with the OpenROAD flow at WC and BC, and its table from syn/pnr_report.py (units: timer_health, input, conv, dense, select, sched, cfg, and the slices sched_ring, sched_tbuf, sched_alloc, sched_format, dense_column, cfg_apb, cfg_swap, cfg_settings, cfg_wbank, cfg_wbank_group, cfg_wbank_set and cfg_wbank_dense) |
