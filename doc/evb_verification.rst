@@ -367,6 +367,8 @@ Each sweep case is a few hundred crossings long and contains:
 
 The generator stops when the model sees only one of the two modes, no missed event, or a ``STORE_CORR`` count other than 1.
 
+``make sweep BLOCK=evb JOBS=3`` on commit 1704c6a passed lint, elab and the case of all 12 builds in 16 min 21 s on the shared machine. The testbench builds ran one at a time and took 50 to 85 s each, and each case ran in under a second.
+
 Gate-level checks
 -----------------
 
