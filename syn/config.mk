@@ -82,10 +82,12 @@ ifeq ($(BLOCK),evb)
 export DESIGN_NAME = vae_evb_top
 export DESIGN_NICKNAME = vae_evb_top
 export VERILOG_FILES = $(addprefix $(RTL_DIR)/,$(shell grep -v '^\s*$$' $(RTL_DIR)/evb.f)) \
-  $(SYN_DIR)/fakeram7_2048x39_ports.v
+  $(SYN_DIR)/fakeram7_2048x39_ports.v $(SYN_DIR)/fakeram7_256x256_ports.v
 export VERILOG_DEFINES = -D VAE_ASAP7_MACROS
-export ADDITIONAL_LEFS = $(FLOW_HOME)/platforms/asap7/lef/fakeram7_2048x39.lef
-export ADDITIONAL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib
+export ADDITIONAL_LEFS = $(FLOW_HOME)/platforms/asap7/lef/fakeram7_2048x39.lef \
+  $(FLOW_HOME)/platforms/asap7/lef/fakeram7_256x256.lef
+export ADDITIONAL_LIBS = $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_2048x39.lib \
+  $(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeram7_256x256.lib
 export SYNTH_KEEP_MODULES = vae_timer$$vae_evb_top.u_timer vae_evb_input$$vae_evb_top.u_input vae_evb_ring$$vae_evb_top.u_ring vae_evb_trigger$$vae_evb_top.u_trigger vae_evb_pack$$vae_evb_top.u_pack vae_evb_store$$vae_evb_top.u_store vae_evb_readout$$vae_evb_top.u_readout vae_evb_cfg$$vae_evb_top.u_cfg
 else ifneq ($(BLOCK),)
 $(error BLOCK $(BLOCK) is not evb; leave it empty for the concentrator)

@@ -7,7 +7,8 @@ set block [expr {[info exists ::env(BLOCK)] ? $::env(BLOCK) : ""}]
 if {$block eq "evb"} {
   set top vae_evb_top
   yosys read_slang -D SYNTHESIS -D VAE_ASAP7_MACROS --ignore-assertions --keep-hierarchy \
-    --blackboxed-module fakeram7_2048x39 -F rtl/evb.f syn/fakeram7_2048x39_ports.v --top $top \
+    --blackboxed-module fakeram7_2048x39 --blackboxed-module fakeram7_256x256 -F rtl/evb.f \
+    syn/fakeram7_2048x39_ports.v syn/fakeram7_256x256_ports.v --top $top \
     -GN_MODULES=$::env(N_MODULES) -GEVENTS=$::env(EVENTS)
 } else {
   set top vae_top
