@@ -311,7 +311,7 @@ module vae_evb_tb
     good &= read_int(entry.tokens[6], "bit", entry.line, flip.bit_index);
     flip.line = entry.line;
     limit = flip.store ? int'(STORE_WORDS) : int'(RING_WORDS);
-    if (good && (flip.macro < 0 || flip.macro >= int'(flip.store ? STORE_MACROS : RING_MACROS) ||
+    if (good && (flip.macro < 0 || flip.macro >= int'(flip.store ? STORE_ROW_WORDS : RING_MACROS) ||
                  flip.addr < 0 || flip.addr >= limit || flip.bit_index < 0 ||
                  flip.bit_index >= int'(CODE_BITS))) begin
       tb_error($sformatf("stim line %0d: RAM flip out of range", entry.line));

@@ -24,7 +24,9 @@ package vae_evb_tb_pkg;
   // RAM MACROS
   localparam int unsigned RING_ROWS = 512;
   localparam int unsigned RING_SUBROWS = 4;
-  localparam int unsigned STORE_MACROS = 10;
+  localparam int unsigned STORE_MACROS = 2;
+  localparam int unsigned STORE_MACRO_WORDS = 5;  // words of a store row in one macro
+  localparam int unsigned STORE_ROW_WORDS = STORE_MACROS * STORE_MACRO_WORDS;
   localparam int unsigned STORE_SLOT_ROWS = 5;
   localparam int unsigned CODE_BITS = 39;
 

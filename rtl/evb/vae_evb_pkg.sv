@@ -17,7 +17,9 @@ package vae_evb_pkg;
   parameter int unsigned RING_STATUS_WORD = RING_MOD_WORDS - 2;
   parameter int unsigned CODE_BITS = CELLS * CODE_W;
   parameter int unsigned CODE_WORDS = (CODE_BITS + WORD_W - 1) / WORD_W;
-  parameter int unsigned STORE_MACROS = 10;
+  parameter int unsigned STORE_MACROS = 10;  // words of a store row
+  parameter int unsigned STORE_RAMS = 2;
+  parameter int unsigned STORE_RAM_WORDS = STORE_MACROS / STORE_RAMS;  // codewords of a macro row
   parameter int unsigned STORE_ROWS = 5;
   parameter int unsigned STORE_ROW_W = 3;
   parameter int unsigned PACKET_WORDS_MAX = 45;

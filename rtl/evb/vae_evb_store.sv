@@ -1,4 +1,4 @@
-// Event store of ten word-interleaved one-port macros.
+// Event store of two one-port macros, each holding five SECDED words of a row.
 module vae_evb_store
   import vae_pkg::*;
   import vae_evb_pkg::*;
@@ -31,17 +31,29 @@ module vae_evb_store
   assign addr = i_we ? write_addr : read_addr;
 
   // MACROS
-  for (genvar k = 0; k < STORE_MACROS; k++) begin : g_macro
-    logic [CODEWORD_W-1:0] wcode;
-    logic [CODEWORD_W-1:0] rcode;
+  // Macro m holds words 5m to 5m + 4 of a row, word w of the macro in bits 39w + 38 to 39w.
+  for (genvar m = 0; m < STORE_RAMS; m++) begin : g_macro
+    logic [STORE_RAM_WORDS-1:0][CODEWORD_W-1:0] wcode;
+    logic [STORE_RAM_WORDS-1:0][CODEWORD_W-1:0] rcode;
 
-    vae_secded_enc u_enc (
-        .i_data    (i_wdata[k]),
-        .o_codeword(wcode)
-    );
+    for (genvar w = 0; w < STORE_RAM_WORDS; w++) begin : g_word
+      localparam int unsigned WORD = STORE_RAM_WORDS * m + w;
+
+      vae_secded_enc u_enc (
+          .i_data    (i_wdata[WORD]),
+          .o_codeword(wcode[w])
+      );
+
+      vae_secded_dec u_dec (
+          .i_codeword(rcode[w]),
+          .o_data    (o_rdata[WORD]),
+          .o_sbe     (o_rsbe[WORD]),
+          .o_dbe     (o_rdbe[WORD])
+      );
+    end
 
     vae_ram_1rw #(
-        .WIDTH(CODEWORD_W),
+        .WIDTH(STORE_RAM_WORDS * CODEWORD_W),
         .DEPTH(DEPTH)
     ) u_ram (
         .i_clk  (i_clk),
@@ -51,16 +63,18 @@ module vae_evb_store
         .i_wdata(wcode),
         .o_rdata(rcode)
     );
-
-    vae_secded_dec u_dec (
-        .i_codeword(rcode),
-        .o_data    (o_rdata[k]),
-        .o_sbe     (o_rsbe[k]),
-        .o_dbe     (o_rdbe[k])
-    );
   end
 
   // ASSERTIONS
+  if (STORE_RAMS * STORE_RAM_WORDS != STORE_MACROS) begin : g_bad_split
+    $error(
+        "vae_evb_store: %0d macros of %0d words do not hold a row of %0d words",
+        STORE_RAMS,
+        STORE_RAM_WORDS,
+        STORE_MACROS
+    );
+  end
+
   // Each check skips the first edge because the callers' control state only clears there.
   a_write_slot :
   assert property (@(posedge i_clk) ##1 (!i_we || (32'(i_wslot) < EVENTS && 32'(i_wrow) < STORE_ROWS)));

@@ -228,27 +228,19 @@ module tb_evb_readout;
   endtask
 
   // STORE ACCESS
-  task automatic flip(input int macro, input int address, input int bit_index);
-    case (macro)
-      0: u_store.g_macro[0].u_ram.mem_r[address][bit_index] ^= 1'b1;
-      1: u_store.g_macro[1].u_ram.mem_r[address][bit_index] ^= 1'b1;
-      2: u_store.g_macro[2].u_ram.mem_r[address][bit_index] ^= 1'b1;
-      3: u_store.g_macro[3].u_ram.mem_r[address][bit_index] ^= 1'b1;
-      4: u_store.g_macro[4].u_ram.mem_r[address][bit_index] ^= 1'b1;
-      5: u_store.g_macro[5].u_ram.mem_r[address][bit_index] ^= 1'b1;
-      6: u_store.g_macro[6].u_ram.mem_r[address][bit_index] ^= 1'b1;
-      7: u_store.g_macro[7].u_ram.mem_r[address][bit_index] ^= 1'b1;
-      8: u_store.g_macro[8].u_ram.mem_r[address][bit_index] ^= 1'b1;
-      default: u_store.g_macro[9].u_ram.mem_r[address][bit_index] ^= 1'b1;
-    endcase
+  // Word k of a row sits in field k mod 5 of macro k div 5.
+  task automatic flip(input int word, input int address, input int bit_index);
+    int position = CODEWORD_W * (word % STORE_RAM_WORDS) + bit_index;
+    if (word < int'(STORE_RAM_WORDS)) u_store.g_macro[0].u_ram.mem_r[address][position] ^= 1'b1;
+    else u_store.g_macro[1].u_ram.mem_r[address][position] ^= 1'b1;
   endtask
 
-  task automatic apply_fault(input int macro, input int address, input fault_e fault);
+  task automatic apply_fault(input int word, input int address, input fault_e fault);
     int first = $urandom_range(0, CODEWORD_W - 1);
     int second = (first + $urandom_range(1, CODEWORD_W - 1)) % CODEWORD_W;
     if (fault == CLEAN) return;
-    flip(macro, address, first);
-    if (fault == DOUBLE) flip(macro, address, second);
+    flip(word, address, first);
+    if (fault == DOUBLE) flip(word, address, second);
   endtask
 
   function automatic fault_e pick_fault(input bit exposed);
