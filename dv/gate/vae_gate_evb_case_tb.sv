@@ -17,7 +17,7 @@ module vae_gate_evb_case_tb
   localparam int unsigned APB_TIMEOUT_CYCLES = 64;
   localparam int unsigned MISMATCH_LIMIT = 20;
   localparam int unsigned SHOW_LIMIT = 40;
-  localparam int unsigned MACROS = 3 * N_MODULES + 10;
+  localparam int unsigned MACROS = 3 * N_MODULES + 2;  // ring and store
 
   // PACKETS
   localparam logic [7:0] MARKER = 8'hEB;

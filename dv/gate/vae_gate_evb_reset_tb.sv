@@ -9,7 +9,7 @@ module vae_gate_evb_reset_tb
   timeunit 1ns; timeprecision 100ps;
 
   localparam int unsigned SHOW_LIMIT = 10;
-  localparam int unsigned MACROS = 3 * N_MODULES + 10;
+  localparam int unsigned MACROS = 3 * N_MODULES + 2;  // ring and store
 
   // CLOCK AND DUT SIGNALS
   logic                       clk;

@@ -1,4 +1,5 @@
-// Behavioural fakeram7_2048x39 for the gate-level checks, in place of the PDK's Verilog view.
+// Behavioural fakeram7_2048x39 and fakeram7_256x256 for the gate-level checks, in place of the PDK's
+// Verilog views.
 
 // Every macro instance registers here, and a testbench arms the checks once
 // the macro pins must be known.
@@ -11,23 +12,23 @@ package vae_gate_ram_pkg;
 
 endpackage
 
-// The pin names are those of the macro (syn/fakeram7_2048x39_ports.v), so the
-// netlist instances bind to this model unchanged. A write stores the whole
-// word, where the PDK's view stores the OR of the new word and the old one.
-module fakeram7_2048x39
+// A write stores the whole word, where the PDK's views store the OR of the new
+// word and the old one.
+module vae_gate_ram
   import vae_gate_ram_pkg::*;
-(
-    output reg [38:0] rd_out,
-    input      [10:0] addr_in,
-    input             we_in,
-    input      [38:0] wd_in,
-    input             clk,
-    input             ce_in
+#(
+    parameter int unsigned BITS   = 39,
+    parameter int unsigned WORDS  = 2048,
+    parameter int unsigned ADDR_W = 11
+) (
+    output reg [  BITS-1:0] rd_out,
+    input      [ADDR_W-1:0] addr_in,
+    input                   we_in,
+    input      [  BITS-1:0] wd_in,
+    input                   clk,
+    input                   ce_in
 );
   timeunit 1ns; timeprecision 10ps;
-
-  localparam int unsigned BITS = 39;
-  localparam int unsigned WORDS = 2048;
 
   reg [BITS-1:0] mem_r[WORDS];
   int seed;
@@ -39,7 +40,7 @@ module fakeram7_2048x39
   // straight would otherwise race the edge that clocks it.
   reg ce_l;
   reg we_l;
-  reg [10:0] addr_l;
+  reg [ADDR_W-1:0] addr_l;
   reg [BITS-1:0] wd_l;
 
   always @* begin
@@ -52,9 +53,9 @@ module fakeram7_2048x39
   end
 
   function automatic logic [BITS-1:0] draw();
-    logic [63:0] value;
-    value = {$random(seed), $random(seed)};
-    return value[BITS-1:0];
+    logic [BITS-1:0] value = '0;
+    for (int part = 0; part < int'((BITS + 31) / 32); part++) value = BITS'({value, $random(seed)});
+    return value;
   endfunction
 
   // START CONTENTS
@@ -96,5 +97,57 @@ module fakeram7_2048x39
       rd_out <= draw();
     end
   end
+
+endmodule
+
+// The pin names are those of the macros (syn/fakeram7_*_ports.v), so the
+// netlist instances bind to these models unchanged.
+module fakeram7_2048x39 (
+    output [38:0] rd_out,
+    input  [10:0] addr_in,
+    input         we_in,
+    input  [38:0] wd_in,
+    input         clk,
+    input         ce_in
+);
+  timeunit 1ns; timeprecision 10ps;
+
+  vae_gate_ram #(
+      .BITS  (39),
+      .WORDS (2048),
+      .ADDR_W(11)
+  ) u_model (
+      .rd_out (rd_out),
+      .addr_in(addr_in),
+      .we_in  (we_in),
+      .wd_in  (wd_in),
+      .clk    (clk),
+      .ce_in  (ce_in)
+  );
+
+endmodule
+
+module fakeram7_256x256 (
+    output [255:0] rd_out,
+    input  [  7:0] addr_in,
+    input          we_in,
+    input  [255:0] wd_in,
+    input          clk,
+    input          ce_in
+);
+  timeunit 1ns; timeprecision 10ps;
+
+  vae_gate_ram #(
+      .BITS  (256),
+      .WORDS (256),
+      .ADDR_W(8)
+  ) u_model (
+      .rd_out (rd_out),
+      .addr_in(addr_in),
+      .we_in  (we_in),
+      .wd_in  (wd_in),
+      .clk    (clk),
+      .ce_in  (ce_in)
+  );
 
 endmodule
