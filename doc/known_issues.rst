@@ -29,7 +29,7 @@ Weaknesses
 Event buffer
 ------------
 
-- ``target:evb-synth-hold``: ``make synth BLOCK=evb`` misses hold at BC before clock-tree synthesis by 20.9 ps on 320 endpoints, which are the 32 data pins of each of the ten store macros. Each pin is driven straight from a flop of the copy's store port, and the macro asks for 50 ps of hold on every input pin, more than a flop's clock-to-output at BC with no wire. No setup path fails (+649.6 ps at WC). We have not changed the RTL for it, because any logic added only to delay these pins would be removed by synthesis or would be a delay cell written by hand. The layout's hold repair buffers such paths, as it did in every concentrator layout, but no layout of the event buffer has been run.
+- ``target:evb-synth-hold``: ``make synth BLOCK=evb`` misses hold at BC before clock-tree synthesis by 20.9 ps on 320 endpoints, which were the 32 data pins of each of the ten store macros. Each pin is driven straight from a flop of the copy's store port, and the macro asks for 50 ps of hold on every input pin, more than a flop's clock-to-output at BC with no wire. No setup path fails (+649.6 ps at WC). We have not changed the RTL for it, because any logic added only to delay these pins would be removed by synthesis or would be a delay cell written by hand. The layout's hold repair buffers such paths, as it did in every concentrator layout, but no layout of the event buffer has been run. The store now holds the same 320 data pins in two fakeram7_256x256 macros, driven from the same flops and with the same 50 ps hold, and ``make synth BLOCK=evb`` has not been run on it.
 - ``target:evb-layout``: the event buffer has not been laid out. Its requirement figure is 360 MHz at WC and BC with a layout of the whole block with its macros, and that layout, its gate-level checks and its release follow in a later step.
 - ``weakness:evb-unit-models``: the unit testbenches of the event buffer (ring with input and timer, trigger, copy, store with readout, registers) each check their unit against a model written by the author of that unit's RTL, so they are not independent of its reading of the specification. The copy's model is a separate Python packer, and it agrees with the top-level reference model on every packet of a one-off comparison (not in the suite). The top-level reference model and testbench were written from the specification and the ports only, and every top-level case passes against them.
-- ``weakness:evb-gate``: the gate-level checks of the event buffer (``make gate BLOCK=evb``) simulate the synthesized netlist without delays, and the RAM macros with the project's behavioural model of fakeram7_2048x39 (dv/gate/vae_gate_ram.sv), because the PDK's Verilog view writes the OR of the new word and the old one. The model follows the macro's pins and the read timing of the RAM wrapper, so a way in which the real macro differs from both is not found. After a cycle without a read it gives random data, as the RTL model does, where the PDK's view gives X without ``ce_in`` and the old word in a write cycle. On the netlist only ``l1a_flood`` runs in ``make gate``, with the flops started at 0 or 1 and never at X. ``relock_cuts`` and ``irq_apply_edges`` were run once by hand on the present netlist, and ``packet_sizes`` and ``reset_mid_packet`` on the netlist before the ring's cut mark. The upset and RAM fault cases cannot run on a netlist, because they need the hooks of the RTL testbench. No routed netlist has been simulated.
+- ``weakness:evb-gate``: the gate-level checks of the event buffer (``make gate BLOCK=evb``) simulate the synthesized netlist without delays, and the RAM macros with the project's behavioural models of fakeram7_2048x39 and fakeram7_256x256 (dv/gate/vae_gate_ram.sv), because the PDK's Verilog views write the OR of the new word and the old one. The model follows the macro's pins and the read timing of the RAM wrapper, so a way in which the real macro differs from both is not found. After a cycle without a read it gives random data, as the RTL model does, where the PDK's view gives X without ``ce_in`` and the old word in a write cycle. On the netlist only ``l1a_flood`` runs in ``make gate``, with the flops started at 0 or 1 and never at X. ``relock_cuts`` and ``irq_apply_edges`` were run once by hand on the netlist of commit 6030f48, which has the store of ten macros, and ``packet_sizes`` and ``reset_mid_packet`` on the netlist before the ring's cut mark. The upset and RAM fault cases cannot run on a netlist, because they need the hooks of the RTL testbench. No routed netlist has been simulated, and no netlist with the two-macro store has been simulated at all.
