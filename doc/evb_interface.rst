@@ -431,9 +431,18 @@ Radiation tolerance
 -------------------
 
 Every FSM, counter, pointer, descriptor, setting and the event counter is held in three copies that are voted and refreshed every cycle.
-A cycle with a copy mismatch in any register of a group counts one SEU on that group's counter in that cycle, so a read whose setup phase is in the next cycle or later sees it.
 The groups are the modules (their aligner, their capture and write flags in the input unit, and their settings) and the global group (everything else).
 RAM words carry SECDED, and data registers (capture and write registers, the copy's data path and the read-ahead buffer) have one copy.
+
+An upset in cycle u changes one copy of a register after the rising edge that starts cycle u, and the edge that ends cycle u repairs it.
+A testbench makes one by inverting a bit of ``copy_r`` at the falling edge of cycle u (see Fault injection points).
+A cycle with a copy mismatch in any register of a group counts one SEU on that group's counter and sets ``IRQ_STATUS.SEU`` in that cycle, so an upset in cycle u takes effect at the end of cycle u like every other counter event:
+
+- a read whose setup phase is in cycle u + 1 or later sees the count and the bit, and a read set up in cycle u sees neither,
+- with ``IRQ_ENABLE.SEU`` set, ``o_irq`` is high from cycle u + 2,
+- a write-1-to-clear of ``IRQ_STATUS.SEU`` whose access cycle is u leaves the bit set, and a ``CTRL.CLEAR`` whose access cycle is u loses the count (see Registers).
+
+Upsets of one cycle count once for every group that they hit.
 
 Requests that meet
 ------------------

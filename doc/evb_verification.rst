@@ -88,6 +88,10 @@ A frame whose sixth word arrives in the relock boundary cycle belongs to the new
 
 The model takes every ``T`` line of one cycle as one pulse on the pin, as the testbench does, and the generator writes at most one ``T`` line per cycle.
 
+A ``U`` line is an upset in its cycle, which counts and sets ``IRQ_STATUS.SEU`` in that cycle.
+The testbench picks the register, so the model knows only the sum over the SEU counters, and a ``C`` line gets the sum of the upsets counted before the setup phases of its reads.
+The model stops with an error when an upset counts between the setup phases of the reads of one ``C`` line, and when one cycle has two ``U`` lines, because they count once or twice as the testbench puts them in one group or in two.
+
 The cases write their frame streams past both ends of the case.
 The generator then leaves out every frame that starts before the first cycle with ``i_rst_n`` high or ends after the ``Q`` crossing, because the testbench rejects such lines.
 Any other command outside the case stops the generator with an error.
@@ -223,6 +227,9 @@ Cases
    * - ``relock_frames``
      - 3/32
      - 24 relocks, three with their strobes in each phase 0 to 7, so the crossings that they and the regular strobes' relocks end last 1 to 8 cycles. In every such crossing each module has a frame whose sixth word arrives in turn in each cycle of the crossing or in the relock boundary, with frames in the crossings before and after, and L1As read these rows through delays 0, 3 and 6 and also read the cut rows. The generator stops when a frame of such a crossing is not in the packet that reads its row, when a frame of a relock boundary is in the row before or when some crossing length and phase has no frame read with cell data, and it runs the cut-row check of ``relock_first_pass``
+   * - ``upset_irq``
+     - 3/32
+     - 50 upsets with ``IRQ_ENABLE.SEU`` set and ``IRQ_STATUS`` read in setup phases two and one cycles before, in and one to three cycles after the upset's cycle, the SEU counters summed by ``C`` lines whose reads end in that cycle or the one before and start in the cycle after or the one after that, write-1-to-clear and ``CTRL.CLEAR`` with their access cycles before, in and after an upset's cycle, upsets one and two cycles apart, and upsets next to a write-1-to-clear that leave ``o_irq`` high for one cycle or low for one or two. The generator stops when a read, a sum or an ``o_irq`` edge of the model differs from the one it derives from the rule
 
 Test plan cover points
 ----------------------

@@ -385,7 +385,12 @@ class Model(case_file.ApbMaster):
 
     def apply_counts(self, t):
         for name, module, amount in self.counts.pop(t, ()):
-            if module is None:
+            if name == "UPSET":
+                # The testbench picks the register, so only the sum over the SEU counters is known
+                if t != self.clear_cycle:
+                    self.upsets += amount
+                self.irq_status |= IRQ_SEU
+            elif module is None:
                 if t != self.clear_cycle:
                     self.counters[name] = min(0xFFFF, self.counters[name] + amount)
                 self.irq_status |= GLOBAL_IRQ.get(name, 0)
@@ -847,6 +852,8 @@ class Model(case_file.ApbMaster):
 
     # APB MASTER
     def apb_read(self, t, addr):
+        if self.apb_next in self.sum_reads:
+            self.sum_reads[self.apb_next] = self.upsets
         return self.read(addr)
 
     def apb_write(self, t, addr, data):
@@ -962,7 +969,7 @@ class Model(case_file.ApbMaster):
         self.seen = []
         self.seen_first = {}
         self.current = None
-        sum_requests = {max(entry[0]): entry for entry in self.sums}
+        self.sum_reads = {index: None for entry in self.sums for index in entry[0]}
         stop = CYCLES * (last + 1)
         self.trace_valid = bytearray(stop + RESET_LEAD)
         self.trace_ready = bytearray(stop + RESET_LEAD)
@@ -1042,11 +1049,7 @@ class Model(case_file.ApbMaster):
                 elif kind == "B":
                     self.timer.bcr(self.active.bcr)
                 elif kind == "U":
-                    # The testbench picks the group, so only the total and the interrupt bit are known.
-                    self.upsets += 1
-                    self.irq_status |= IRQ_SEU
-            if self.apb_next and self.apb_next - 1 in sum_requests and sum_requests[self.apb_next - 1][1] is None:
-                sum_requests[self.apb_next - 1][1] = self.upsets
+                    self.upset(t)
             self.apply_counts(t)
 
             # END OF CYCLE
@@ -1059,7 +1062,18 @@ class Model(case_file.ApbMaster):
                 self.reset_edge(t)
         if self.apb_next < len(self.apb_ops):
             raise ValueError("APB operation %d did not finish before the end of the case" % self.apb_next)
+        for entry in self.sums:
+            totals = {self.sum_reads[index] for index in entry[0]}
+            if len(totals) != 1:
+                raise ValueError("an upset counts between the reads %s of a C line" % entry[0])
+            entry[1] = totals.pop()
         return self.expectation(last)
+
+    # Two upsets of one cycle count once or twice, as the testbench puts them in one group or in two.
+    def upset(self, t):
+        if t in self.counts and any(name == "UPSET" for name, _, _ in self.counts[t]):
+            raise ValueError("two U lines at crossing %d phase %d" % (t // CYCLES, t % CYCLES))
+        self.count_at(t, "UPSET")
 
     def flip(self, item):
         _, _, _, target, macro, addr, bit = item

@@ -2380,6 +2380,140 @@ def case_ram_cut_marks(s):
         turn["cut"], turn["near"], store))
 
 
+def case_upset_irq(s):
+    n = s.n_modules
+    quick_setup(s, modes={0: mode_word(1), 1: mode_word(2), 2: mode_word(2, 1)}, thresholds=standard_thresholds(s))
+    s.write(IRQ_ENABLE, em.IRQ_SEU)
+    enabled = s.cursor - 1
+    counters = [COUNTER["SEU"]] + [page(m, MODULE_COUNTER["SEU"]) for m in range(n)]
+    upsets, clears, counter_clears = [], [], []  # upset cycles, access cycles of write-1-to-clear and CTRL.CLEAR
+    status_reads, sums = [], []
+
+    def upset(cycle):
+        pin_at(s, "U", cycle)
+        upsets.append(cycle)
+
+    def read_status(cycle):
+        s.cursor = cycle
+        status_reads.append((s.read(IRQ_STATUS), cycle))
+
+    def clear_bit(cycle):
+        s.cursor = cycle - 1
+        s.write(IRQ_STATUS, em.IRQ_SEU)
+        clears.append(cycle)
+
+    def clear_counters(cycle):
+        s.cursor = cycle - 1
+        s.write(CTRL, 1 << 8)
+        counter_clears.append(cycle)
+
+    def counter_sum(first, turn):
+        s.cursor = first
+        order = counters[turn % len(counters):] + counters[:turn % len(counters)]
+        operations = [s.read(addr, 0) for addr in order]
+        s.command("C", operations)
+        sums.append((operations, first))
+
+    # Blocks six crossings apart, each with its upset u in another phase
+    k = 16
+    for block in range(36):
+        u = CYCLES * k + 12 + block % 9
+        kind, parity = divmod(block, 2)
+        kind %= 6
+        if kind == 0:
+            # IRQ_STATUS set up in u - 2, u and u + 2, or in u - 1, u + 1 and u + 3
+            upset(u)
+            for offset in (-2, 0, 2):
+                read_status(u + offset + parity)
+            clear_bit(u + 7)
+            read_status(u + 8)
+        elif kind == 1:
+            # The SEU counters read before and after the upset, the last before it in u or u - 1
+            count = 2 * len(counters)
+            counter_sum(u - parity - count + 2, block)
+            upset(u)
+            counter_sum(u - parity + 2, block + 1)
+            read_status(s.cursor)
+            clear_bit(s.cursor + 1)
+        elif kind == 2:
+            # Write-1-to-clear with its access cycle before, in or after the upset's cycle. The bit is set in
+            # advance for the clear in u, which it keeps, and the clear in u + 1 leaves o_irq high for one cycle.
+            clear_at = u - 1 + (parity + block // 12) % 3
+            if clear_at == u:
+                upset(u - 10)
+            upset(u)
+            clear_bit(clear_at)
+            read_status(s.cursor)
+            read_status(s.cursor)
+            clear_bit(s.cursor + 1)
+        elif kind == 3:
+            # CTRL.CLEAR with its access cycle before, in or after the upset's cycle, and the one in u loses the count
+            clear_at = u - 1 + (parity + block // 12) % 3
+            upset(u)
+            clear_counters(clear_at)
+            counter_sum(s.cursor + 1, block)
+            read_status(s.cursor)
+            clear_bit(s.cursor + 1)
+        elif kind == 4:
+            # Upsets one or two cycles apart count twice
+            upset(u)
+            upset(u + 1 + parity)
+            read_status(u + 1)
+            counter_sum(u + 4, block)
+            clear_bit(s.cursor + 1)
+        else:
+            # An upset right after a write-1-to-clear, with o_irq low for one cycle or two
+            upset(u - 6)
+            clear_bit(u - 1 - parity)
+            upset(u)
+            read_status(u + 1)
+            clear_bit(s.cursor + 1)
+        k += 6
+    last = k + 10
+    s.stream(-1, last + 10, range(n), shower_source(s))
+    for kk in range(20, last - 20, 7):
+        s.l1a(kk, kk % 9)
+    for kk in range(15, last, 4):
+        s.irq(kk)
+    s.at(last - 6, 0)
+    s.counters()
+    s.command("Q", last)
+
+    # An upset in cycle u sets the bit and counts in cycle u, so a read set up in u + 1 sees both, and o_irq
+    # follows the bit held in the cycle before
+    held, bit = {}, 0
+    for t in range(-em.RESET_LEAD, CYCLES * (last + 1)):
+        held[t] = bit
+        bit = int((bit and t not in clears) or t in upsets)
+
+    def counted(cycle):
+        cleared = max([t for t in counter_clears if t < cycle], default=-CYCLES)
+        return sum(1 for t in upsets if cleared < t < cycle)
+
+    def check(model, expect):
+        for op, cycle in status_reads:
+            entry = model.apb_ops[op]
+            if entry["setup"] != cycle or bool(entry["rdata"] & em.IRQ_SEU) != held[cycle]:
+                raise ValueError("IRQ_STATUS read %d set up in cycle %d returns %08x" % (
+                    op, entry["setup"], entry["rdata"]))
+        for operations, first in sums:
+            total = next(value for indices, value in model.sums if indices == operations)
+            setups = [model.apb_ops[op]["setup"] for op in operations]
+            if setups != list(range(first, first + 2 * len(operations), 2)) or total != counted(first):
+                raise ValueError("SEU counters read from cycle %d add up to %d, not %d" % (
+                    first, total, counted(first)))
+        edges, level = [(-CYCLES, 0)], 0
+        for t in range(enabled + 2, CYCLES * (last + 1)):
+            if held[t - 1] != level:
+                level = held[t - 1]
+                edges.append((t, level))
+        if model.irq_changes != edges:
+            raise ValueError("o_irq changes %s, expected %s" % (model.irq_changes[:6], edges[:6]))
+        return "%d upsets, %d IRQ_STATUS reads and %d SEU counter sums next to them, o_irq changes in %d cycles" % (
+            len(upsets), len(status_reads), len(sums), len(edges) - 1)
+    s.require(check)
+
+
 CASES.update({
     "fault_mix_a": (3, 32, 201, fault_mix(3000)),
     "fault_mix_b": (3, 32, 202, fault_mix(3000, resets=2, fill=True)),
@@ -2392,6 +2526,7 @@ CASES.update({
     "upset_windows": (3, 32, 209, case_upset_windows),
     "ram_cut_marks": (3, 32, 210, case_ram_cut_marks),
     "relock_frames": (3, 32, 211, case_relock_frames),
+    "upset_irq": (3, 32, 213, case_upset_irq),
 })
 
 

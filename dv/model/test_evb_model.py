@@ -554,3 +554,75 @@ def test_irq_apply_edges_case_meets_its_rules(name):
     scenario, model, expect = gen.build(name)
     assert scenario.results[0].startswith("%d applies" % len(model.applies))
     assert len(irq_lines(expect)) == 10
+
+
+# UPSETS
+def at(cycle, *fields):
+    return (fields[0], cycle // em.CYCLES, cycle % em.CYCLES) + fields[1:]
+
+
+SEU_COUNTERS = [gen.COUNTER["SEU"]] + [gen.page(m, 0xF0) for m in range(3)]
+
+
+@pytest.mark.parametrize("offset", [-2, -1, 0, 1, 2])
+def test_upset_is_seen_from_the_cycle_after_it(offset):
+    upset = em.CYCLES * 3 + 4
+    _, expect = run([at(upset, "U"), at(upset + offset, "R", IRQ_STATUS), ("Q", 8)])
+    assert read_result(expect) == (em.IRQ_SEU if offset >= 1 else 0)
+
+
+@pytest.mark.parametrize("first, total", [(-6, 0), (-7, 0), (1, 1), (2, 1)])
+def test_upset_counts_in_its_own_cycle(first, total):
+    # The four SEU counters read every second cycle, all before the upset or all after it
+    upset = em.CYCLES * 3 + 4
+    reads = [at(upset + first + 2 * i, "R", addr, 0) for i, addr in enumerate(SEU_COUNTERS)]
+    model, expect = run([at(upset, "U")] + reads + [("C", [0, 1, 2, 3]), ("Q", 8)])
+    assert model.sums == [[[0, 1, 2, 3], total]]
+    assert "C %d 0 1 2 3" % total in expect
+
+
+def test_irq_rises_two_cycles_after_the_upset():
+    upset = em.CYCLES * 3 + 4
+    commands = [("W", 1, 0, IRQ_ENABLE, em.IRQ_SEU), at(upset, "U"), at(upset + 4, "W", IRQ_STATUS, em.IRQ_SEU),
+                at(upset + 5, "U"), ("Q", 8)]
+    _, expect = run(commands)
+    # The clear's access cycle is upset + 5, where the second upset keeps the bit
+    assert irq_lines(expect) == [(-1, 0, 0), (3, 6, 1)]
+    _, expect = run(commands[:3] + [at(upset + 7, "U"), ("Q", 8)])
+    assert irq_lines(expect) == [(-1, 0, 0), (3, 6, 1), (4, 2, 0), (4, 4, 1)]
+
+
+@pytest.mark.parametrize("offset, total", [(-1, 1), (0, 0), (1, 0)])
+def test_upset_in_the_cycle_of_a_counter_clear_is_lost(offset, total):
+    # CTRL.CLEAR with its access cycle next to the second upset, and the interrupt bit set either way
+    upset = em.CYCLES * 3 + 4
+    reads = [at(upset + 6 + 2 * i, "R", addr, 0) for i, addr in enumerate(SEU_COUNTERS)]
+    commands = [at(upset - 6, "U"), at(upset, "U"), at(upset + offset - 1, "W", 0x008, 1 << 8)] + reads + [
+        at(upset + 14, "R", IRQ_STATUS), ("C", [1, 2, 3, 4]), ("Q", 8)]
+    model, expect = run(commands)
+    assert model.sums[0][1] == total
+    assert read_result(expect, 5) == em.IRQ_SEU
+
+
+def test_two_upsets_in_one_cycle_stop_the_model():
+    with pytest.raises(ValueError, match="two U lines"):
+        run([("U", 3, 4), ("U", 3, 4), ("Q", 6)])
+
+
+def test_upset_between_the_reads_of_a_sum_stops_the_model():
+    reads = [("R", 3, 2 * i, addr, 0) for i, addr in enumerate(SEU_COUNTERS)]
+    with pytest.raises(ValueError, match="between the reads"):
+        run(reads + [("U", 3, 3), ("C", [0, 1, 2, 3]), ("Q", 6)])
+
+
+def test_upset_irq_case_meets_its_rule():
+    # The case's own check derives every read, sum and o_irq edge from the rule and compares the model
+    scenario, model, expect = gen.build("upset_irq")
+    assert scenario.results[0].startswith("50 upsets, 60 IRQ_STATUS reads and 24 SEU counter sums")
+
+
+def test_upset_irq_case_stops_on_an_upset_counted_a_cycle_late(monkeypatch):
+    monkeypatch.setattr(em.Model, "upset", lambda self, t: self.count_at(t + 1, "UPSET"))
+    with pytest.raises(ValueError):
+        gen.build("upset_irq")
+
