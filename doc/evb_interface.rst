@@ -113,6 +113,11 @@ A frame belongs to the crossing in which its sixth word arrives.
 A good frame is stored only when the aligner is locked after it and the timer runs, and when two good frames complete in one crossing the later one is kept.
 A relock boundary ends its crossing as any boundary does, so the frame stored in the crossing that it ends goes into that crossing's row, and the flush of the event buffer discards no frame. It acts only on the row write and the copies that it cuts (see Latency ring and Ring reads).
 
+A relock takes three strobes of its own, because the timer clears its count of strobes in a wrong phase at every relock boundary, so a strobe that counted towards one relock never counts towards the next.
+After a relock boundary F, the three strobes of the next relock are on the pin in one wrong phase of the crossings that begin at F, the earliest in phase 0 of the first three (cycles F, F + 9 and F + 18).
+The next relock boundary is therefore F + 19 at the earliest, and relock boundaries are at least 19 cycles apart.
+The same holds for the first relock boundary after the start, because no strobe before the start counts.
+
 We call the count of boundaries since the timer started, saturating at 1023, the start count S.
 In crossing c (counted from 0 at the start) S equals c while c is below 1023.
 
@@ -143,6 +148,7 @@ Row a is written in crossing a + 1.
 With P the boundary of crossing a + 1, sub-row k of every module is written in cycle P + k (k = 0 to 3), so the tag is written last.
 A relock boundary F with P < F <= P + 3 cuts the write, so the sub-rows from cycle F on are not written and keep their old contents.
 In cycle F + 4 the ring then writes word 11 of row a for every module with the cut mark: tag a[15:9], bit 24 set and bits 23:0 zero.
+The next relock boundary comes 19 cycles after F at the earliest (see Crossing timer and links), so the cut mark is always written before it.
 A cut row therefore fails its tag check whatever the row held before, also when it was written before a reset with the same crossing number.
 The cut mark takes a port cycle of every module's macro 2, so a relock boundary that cuts a row write also cuts the copy that starts there (see Ring reads).
 The row writes of the new crossing start in cycle F as at any boundary.

@@ -85,6 +85,7 @@ For ``relock_first_pass`` and ``reset_stale_row`` the generator finds the cut ro
 
 A relock boundary ends its crossing as any boundary does, so the model writes the frame stored in that crossing into its row and the generator keeps every such frame.
 A frame whose sixth word arrives in the relock boundary cycle belongs to the new crossing.
+The model stops with an error when a relock boundary comes less than 19 cycles after the start or the relock boundary before it, which the timer rules never allow.
 
 The model takes every ``T`` line of one cycle as one pulse on the pin, as the testbench does, and the generator writes at most one ``T`` line per cycle.
 
@@ -227,6 +228,9 @@ Cases
    * - ``relock_frames``
      - 3/32
      - 24 relocks, three with their strobes in each phase 0 to 7, so the crossings that they and the regular strobes' relocks end last 1 to 8 cycles. In every such crossing each module has a frame whose sixth word arrives in turn in each cycle of the crossing or in the relock boundary, with frames in the crossings before and after, and L1As read these rows through delays 0, 3 and 6 and also read the cut rows. The generator stops when a frame of such a crossing is not in the packet that reads its row, when a frame of a relock boundary is in the row before or when some crossing length and phase has no frame read with cell data, and it runs the cut-row check of ``relock_first_pass``
+   * - ``relock_spacing``
+     - 3/32
+     - twelve pairs of relocks. The first of a pair has its strobes in phase 0, 1 or 2, so its boundary F cuts a row write, and the second has its strobes in the same phase of the crossings that begin at F, so it comes at F + 19 (the smallest spacing), F + 20 or F + 21 and cuts the row write of its crossing as well. Its first strobe is where a count that kept the first relock's strobes would relock at once. An L1A in every crossing from two before each relock boundary to two after it, L1As that read the cut rows, one that starts at each cutting relock, and the cut-row check of ``relock_first_pass``. The generator stops when a pair is not where it was placed, when a cut mark is missing or when the closest relock boundaries are not 19 cycles apart
    * - ``upset_irq``
      - 3/32
      - 50 upsets with ``IRQ_ENABLE.SEU`` set and ``IRQ_STATUS`` read in setup phases two and one cycles before, in and one to three cycles after the upset's cycle, the SEU counters summed by ``C`` lines whose reads end in that cycle or the one before and start in the cycle after or the one after that, write-1-to-clear and ``CTRL.CLEAR`` with their access cycles before, in and after an upset's cycle, upsets one and two cycles apart, and upsets next to a write-1-to-clear that leave ``o_irq`` high for one cycle or low for one or two. The generator stops when a read, a sum or an ``o_irq`` edge of the model differs from the one it derives from the rule

@@ -31,6 +31,7 @@ CUT_MARK = 1 << 24
 BX_READ = 8
 COUNT_OFFSET = 10
 WRITE_OFFSET = 18
+RELOCK_SPACING = 19  # cycles from a start or relock boundary to the next relock boundary, at least
 
 MODE_OFF, MODE_RAW, MODE_ZS = 0, 1, 2
 FLAG_NO_FRAME, FLAG_UNLOCKED, FLAG_BX_MISMATCH, FLAG_STALE, FLAG_DOUBLE = 1, 2, 4, 8, 16
@@ -344,6 +345,7 @@ class Model(case_file.ApbMaster):
     def reset_state(self):
         n = self.n_modules
         self.timer = Timer()
+        self.spacing_from = None  # the start or relock boundary that the next relock is measured from
         self.start_count = 0
         self.shadow = Settings(self.events)
         self.active = self.shadow.copy()
@@ -418,6 +420,11 @@ class Model(case_file.ApbMaster):
         timer = self.timer
         row_cut = False
         if event == "relock":
+            # The cut mark relies on the spacing that the timer rules give, so a closer relock stops the model
+            if self.spacing_from is not None and t - self.spacing_from < RELOCK_SPACING:
+                raise ValueError("relock boundary in cycle %d, %d cycles after the boundary in cycle %d" % (
+                    t, t - self.spacing_from, self.spacing_from))
+            self.spacing_from = t
             for copy in self.copies:
                 if copy.p1 is not None and not copy.before and copy.p1 < t <= copy.p1 + BX_READ:
                     copy.cut = True
@@ -427,6 +434,7 @@ class Model(case_file.ApbMaster):
         if event == "start":
             self.start_count = 0
             self.ring_pending = None
+            self.spacing_from = t
         else:
             self.start_count = min(START_LIMIT, self.start_count + 1)
             arrival = timer.crossing - 1

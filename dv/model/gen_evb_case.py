@@ -436,6 +436,8 @@ def hit_cut_rows(s, stop, latency, delays):
         taken.add((epoch, a + 1))
         l1a_sampled(s, relock - 1)
         for x in sorted({a} | {a + 1 + d for d in delays}):
+            if (epoch, x) in targets:
+                continue
             c = x + latency
             if (epoch, c) in taken or (epoch, c + 1) not in starts:
                 raise ValueError("the L1A for row X %d of cut row %d has no crossing of its own" % (x, a))
@@ -2380,6 +2382,72 @@ def case_ram_cut_marks(s):
         turn["cut"], turn["near"], store))
 
 
+def case_relock_spacing(s):
+    rng = s.rng
+    latency, delays = 10, [0, 3, 6]
+    quick_setup(s, latency=latency, modes={0: mode_word(1, 0), 1: mode_word(2, 3), 2: mode_word(2, 6)},
+                thresholds=standard_thresholds(s))
+    pairs = [(40 + 50 * i, (0, 1, 2, 0)[i % 4]) for i in range(12)]
+    last = pairs[-1][0] + 60
+    stop = CYCLES * (last + 1)
+    s.stream(-1, last + 10, range(s.n_modules), shower_source(s), delays=delays)
+    s.ready(20, 0, 20, 7)
+
+    # The first relock of a pair cuts the row write in P + p + 1. The strobes of the second one are in phase p
+    # of the crossings that start at its boundary F, so it comes at F + 19 + p and cuts a row write as well.
+    # Its first strobe is where a count that kept the first relock's strobes would relock at once.
+    planned = []
+    for k, p in pairs:
+        s.relock(k, p)
+        boundary = CYCLES * k + p + 1
+        for j in range(3):
+            pin_at(s, "S", boundary + p + CYCLES * j)
+        s.command("N", k + 1)
+        s.command("N", k + 2)
+        planned.append((boundary, boundary + em.RELOCK_SPACING + p))
+    starts, ends = crossing_starts(s, stop)
+    crossing_at, _, _ = timeline(s.commands, stop, s.bcr_delay)
+
+    # L1As read the cut rows, one starts at each cut relock, and one is in every crossing around each boundary
+    targets = hit_cut_rows(s, stop, latency, delays)
+    taken = {crossing_at[CYCLES * c[1] + c[2] + 1] for c in s.commands if c[0] == "T"}
+    for (epoch, c), event in sorted(ends.items()):
+        if event != "relock":
+            continue
+        for cc in range(c - 2, c + 3):
+            if (epoch, cc) not in taken and (epoch, cc + 1) in starts:
+                taken.add((epoch, cc))
+                l1a_sampled(s, int(rng.integers(starts[(epoch, cc)], starts[(epoch, cc + 1)])))
+    for k, _ in pairs:
+        s.at(k + 30, 0)
+        for name in ("RELOCK_CUT", "RING_UNCORR", "L1A_ERR"):
+            s.read(COUNTER[name])
+        s.read(STATUS)
+    s.require(cut_row_check(s, stop, targets))
+    cut = {relock for _, _, relock in cut_rows(s, stop)}
+
+    def check(model, expect):
+        boundaries = relock_boundaries(s, stop)
+        marks = {t for t, _ in model.marks}
+        for first, second in planned:
+            if first not in boundaries or second not in boundaries or not {first, second} <= cut:
+                raise ValueError("the relocks planned at cycles %d and %d are not both there and cutting" % (
+                    first, second))
+            if boundaries[boundaries.index(first) + 1] != second:
+                raise ValueError("another relock between cycles %d and %d" % (first, second))
+            if not {first + em.MARK_OFFSET, second + em.MARK_OFFSET} <= marks:
+                raise ValueError("no cut mark four cycles after the relocks in cycles %d and %d" % (first, second))
+        spacing = min(b - a for a, b in zip(boundaries, boundaries[1:]))
+        if spacing != em.RELOCK_SPACING:
+            raise ValueError("the closest relock boundaries are %d cycles apart" % spacing)
+        return "%d relock pairs %s cycles apart, %d relocks, each of the pairs cutting two row writes" % (
+            len(planned), sorted({b - a for a, b in planned}), len(boundaries))
+    s.require(check)
+    s.at(last - 10, 0)
+    s.counters()
+    s.command("Q", last)
+
+
 def case_upset_irq(s):
     n = s.n_modules
     quick_setup(s, modes={0: mode_word(1), 1: mode_word(2), 2: mode_word(2, 1)}, thresholds=standard_thresholds(s))
@@ -2526,6 +2594,7 @@ CASES.update({
     "upset_windows": (3, 32, 209, case_upset_windows),
     "ram_cut_marks": (3, 32, 210, case_ram_cut_marks),
     "relock_frames": (3, 32, 211, case_relock_frames),
+    "relock_spacing": (3, 32, 212, case_relock_spacing),
     "upset_irq": (3, 32, 213, case_upset_irq),
 })
 

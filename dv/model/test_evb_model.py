@@ -2,6 +2,7 @@ import os
 import sys
 import zlib
 
+import numpy as np
 import pytest
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -626,3 +627,71 @@ def test_upset_irq_case_stops_on_an_upset_counted_a_cycle_late(monkeypatch):
     with pytest.raises(ValueError):
         gen.build("upset_irq")
 
+
+# RELOCK SPACING
+def relock_cycles(strobes, cycles=400):
+    """Cycles of the start and of every relock boundary for strobes on the pin in the given cycles."""
+    timer = em.Timer()
+    found = []
+    for t in range(cycles):
+        event, _ = timer.step(t - 1 in strobes)
+        if event in ("start", "relock"):
+            found.append((t, event))
+    return found
+
+
+@pytest.mark.parametrize("phase", range(8))
+def test_next_relock_needs_three_strobes_of_its_own(phase):
+    # Regular strobes from pin cycle 8, then three in the given phase of crossings 2 to 4, so F = 37 + phase.
+    # The next strobes are in that phase of the crossings from F on.
+    start = [8, 17]
+    relock = [9 * k + 8 + phase + 1 for k in (1, 2, 3)]
+    boundary = relock[-1] + 1
+    following = [boundary + phase + 9 * j for j in range(3)]
+    found = relock_cycles(set(start + relock + following))
+    assert found == [(9, "start"), (boundary, "relock"), (boundary + 19 + phase, "relock")]
+
+
+def test_relocks_are_at_least_nineteen_cycles_apart():
+    # Strobes on the pin mostly in one wrong phase of the running timer, which moves after every relock.
+    # The closest relock boundaries are exactly 19 cycles apart.
+    rng = np.random.default_rng(5)
+    timer = em.Timer()
+    pin, target, last, spacings = False, 0, None, []
+    for t in range(20000):
+        event, _ = timer.step(pin)
+        if event in ("start", "relock"):
+            if event == "relock":
+                spacings.append(t - last)
+            last = t
+            target = int(rng.integers(0, 8))
+        pin = rng.random() < (0.9 if timer.phase == target or not timer.running else 0.04)
+    assert len(spacings) > 300 and min(spacings) == em.RELOCK_SPACING
+
+
+def test_relock_closer_than_the_spacing_stops_the_model(monkeypatch):
+    # A timer that relocks again ten cycles after every relock of the rules
+    step = em.Timer.step
+
+    def early(self, strobe):
+        event, error = step(self, strobe)
+        countdown = getattr(self, "countdown", None)
+        if event == "relock":
+            self.countdown = 10
+        elif countdown is not None:
+            self.countdown -= 1
+            if self.countdown == 0:
+                self.countdown = None
+                self.phase = 0
+                self.crossing += 1
+                return "relock", error
+        return event, error
+    monkeypatch.setattr(em.Timer, "step", early)
+    with pytest.raises(ValueError, match="10 cycles after"):
+        run([("S", 1, 3), ("S", 2, 3), ("S", 3, 3), ("N", 2), ("N", 3), ("Q", 8)])
+
+
+def test_relock_spacing_case_pairs_cutting_relocks():
+    scenario, model, _ = gen.build("relock_spacing")
+    assert scenario.results[0].startswith("27 cut rows: 81 module reads stale, 27 BX words bad")
+    assert scenario.results[1].startswith("12 relock pairs [19, 20, 21] cycles apart")
