@@ -274,8 +274,12 @@ Words of one packet, in order:
 Event store
 -----------
 
-The store has ten one-port macros, and word i of a packet sits in macro i mod 10, row i div 10, so a packet takes R = ceil(length / 10) rows.
-Row r of slot k is at address 5k + r of each macro, and each word is held with 7 SECDED check bits.
+The store has two one-port macros with 256-bit words, and a store row is one word of each.
+Word i of a packet sits in row i div 10 at word position j = i mod 10, so a packet takes R = ceil(length / 10) rows.
+Row r of slot k is at address 5k + r of both macros.
+Word position j is held in macro j div 5, in the 39-bit field at bits 39(j mod 5) + 38 to 39(j mod 5), with the packet word in the low 32 bits of the field and its 7 SECDED check bits in the top 7.
+The upper 61 bits of every macro word are unused and written as zero.
+A row is written whole in one cycle and read whole in one cycle.
 The copy writes row r of its packet in cycle P1 + 18 + r, r = 0 to R - 1, on its own cycle count.
 The packet counts as stored, and the readout may take it, from cycle P1 + 18 + R.
 
@@ -491,7 +495,7 @@ Testbenches inject upsets through these names only.
      - ``copy_r`` inside every ``vae_tmr_reg`` instance
    * - ring word w of module m, row r
      - ``u_ring.g_macro[3m + w mod 3].u_ram.mem_r[4r + w div 3]``, 39 bits, data in bits 31:0
-   * - store word i of slot k
-     - ``u_store.g_macro[i mod 10].u_ram.mem_r[5k + i div 10]``, 39 bits, data in bits 31:0
+   * - store word i of slot k, with j = i mod 10
+     - ``u_store.g_macro[j div 5].u_ram.mem_r[5k + i div 10]``, bits 39(j mod 5) + 38 : 39(j mod 5), data in the low 32 of them
 
 The RAM models start from unknown contents, so a testbench that starts them at random values must do so through these names or the simulator's random initial state.

@@ -30,7 +30,7 @@ The commands ``P``, ``F``, ``J``, ``W``, ``R``, ``B``, ``S``, ``N``, ``X``, ``U`
    * - ``V k p R j addr bit``
      - flip bit ``bit`` of ring macro j word ``addr`` at crossing k phase p
    * - ``V k p S j addr bit``
-     - the same for store macro j
+     - flip bit ``bit`` (0 to 38) of word position j (0 to 9) in store row ``addr`` at crossing k phase p
    * - ``M seed``
      - before the first clock edge, fill every ring and store word with random 39-bit values from the testbench's own generator
 
@@ -321,12 +321,12 @@ It stops after 20 mismatches, at an APB access without ``PREADY`` for 64 cycles,
 Fault injection
 ~~~~~~~~~~~~~~~
 
-A ``V`` line inverts one bit at the falling edge of its cycle, in ``u_ring.g_macro[j].u_ram.mem_r[addr]`` or ``u_store.g_macro[j].u_ram.mem_r[addr]`` of the design.
-Generate-block indices must be constants, so ``vae_evb_tb_ram.sv`` places one hook for each macro, 3 ``N_MODULES`` in the ring and ten in the store.
+A ``V`` line inverts one bit at the falling edge of its cycle, bit ``bit`` of ``u_ring.g_macro[j].u_ram.mem_r[addr]`` in the ring, and bit 39(j mod 5) + ``bit`` of ``u_store.g_macro[j div 5].u_ram.mem_r[addr]`` in the store.
+Generate-block indices must be constants, so ``vae_evb_tb_ram.sv`` places one hook for each macro, 3 ``N_MODULES`` in the ring and two in the store.
 The ring macros have 2,048 words and the store macros 5 ``EVENTS``.
 
 An ``M`` line fills every word of every macro at time zero, after the case files are read and before the first clock edge.
-Each macro draws from its own 64-bit xorshift stream (shifts 13 left, 7 right, 17 left), started at ``{seed, stream} ^ 0x9E3779B97F4A7C15`` with stream j for ring macro j and 3 ``N_MODULES`` + j for store macro j, and each word takes the low 39 bits of the state.
+Each macro draws from its own 64-bit xorshift stream (shifts 13 left, 7 right, 17 left), started at ``{seed, stream} ^ 0x9E3779B97F4A7C15`` with stream j for ring macro j and 3 ``N_MODULES`` + j for store macro j, and each ring word takes the low 39 bits of the state.
 The model never needs these values, and the streams only make a run repeatable.
 
 Results

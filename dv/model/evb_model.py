@@ -18,7 +18,7 @@ EVENT_MASK = 0xFFFFFF
 RING_ROWS = 512
 ROW_WORDS = 12
 SUB_ROWS = 4
-STORE_MACROS = 10
+STORE_ROW_WORDS = 10
 SLOT_ROWS = 5
 BUFFER_WORDS = 20
 START_LIMIT = 1023
@@ -144,11 +144,12 @@ def ring_location(m, row, w):
 
 
 def store_location(slot, i):
-    return i % STORE_MACROS, SLOT_ROWS * slot + i // STORE_MACROS
+    """Word position in the store row and the row's address of packet word i of a slot."""
+    return i % STORE_ROW_WORDS, SLOT_ROWS * slot + i // STORE_ROW_WORDS
 
 
 class Memory:
-    """One-port macros holding a data word and the bits flipped since the word was last written."""
+    """RAM words, each holding a data word and the bits flipped since the word was last written."""
 
     def __init__(self, macros, depth):
         self.value = [[None] * depth for _ in range(macros)]
@@ -332,7 +333,7 @@ class Model(case_file.ApbMaster):
     def __init__(self, n_modules, events):
         self.n_modules, self.events = n_modules, events
         self.ring = Memory(3 * 3, SUB_ROWS * RING_ROWS)
-        self.store = Memory(STORE_MACROS, SLOT_ROWS * 32)
+        self.store = Memory(STORE_ROW_WORDS, SLOT_ROWS * 32)
         self.notes = {"accepted": 0, "missed": 0, "cut": 0, "before": 0, "l1a_errors": 0}
         self.marks = []  # (cycle, arrival crossing) of every cut mark written
         self.now = -RESET_LEAD
@@ -634,7 +635,7 @@ class Model(case_file.ApbMaster):
 
     def finish_packet(self, copy, words):
         copy.words = words
-        copy.rows = (len(words) + STORE_MACROS - 1) // STORE_MACROS
+        copy.rows = (len(words) + STORE_ROW_WORDS - 1) // STORE_ROW_WORDS
         copy.stored = copy.p1 + WRITE_OFFSET + copy.rows
         for r in range(copy.rows):
             cycle = copy.p1 + WRITE_OFFSET + r
@@ -642,7 +643,7 @@ class Model(case_file.ApbMaster):
             self.store_writes[cycle] = self.store_writes.get(cycle, 0) + 1
 
     def store_write(self, copy, r):
-        for i in range(STORE_MACROS * r, min(len(copy.words), STORE_MACROS * (r + 1))):
+        for i in range(STORE_ROW_WORDS * r, min(len(copy.words), STORE_ROW_WORDS * (r + 1))):
             self.write_memory(self.store, *store_location(copy.slot, i), copy.words[i])
 
     def run_agenda(self, t):
@@ -671,8 +672,8 @@ class Model(case_file.ApbMaster):
         if self.copies and not writing:
             copy = self.copies[0]
             if copy.stored is not None and t >= copy.stored:
-                first = STORE_MACROS * copy.next_row
-                last = min(len(copy.words), first + STORE_MACROS)
+                first = STORE_ROW_WORDS * copy.next_row
+                last = min(len(copy.words), first + STORE_ROW_WORDS)
                 if len(self.buffer) + len(self.arriving) + last - first <= BUFFER_WORDS:
                     read = [self.store_word(t, copy, i) for i in range(first, last)]
                     copy.next_row += 1

@@ -1801,7 +1801,7 @@ def store_faults(s, model, share):
         for i in rng.choice(len(copy.words), count, replace=False):
             i = int(i)
             read = model.store_reads.get((copy.p1, i))
-            first = copy.p1 + em.WRITE_OFFSET + i // em.STORE_MACROS + 1
+            first = copy.p1 + em.WRITE_OFFSET + i // em.STORE_ROW_WORDS + 1
             if read is None or read - 2 < first:
                 continue
             flip_word(s, int(rng.integers(first, read - 1)), "S", *em.store_location(copy.slot, i),

@@ -162,7 +162,7 @@ def store_traffic(commands, events=32):
     read_word, write_row = model.store_word, model.store_write
 
     def logged_read(t, copy, i):
-        if i % em.STORE_MACROS == 0:
+        if i % em.STORE_ROW_WORDS == 0:
             reads.append(t)
         return read_word(t, copy, i)
 
