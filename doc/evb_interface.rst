@@ -280,8 +280,9 @@ Row r of slot k is at address 5k + r of both macros.
 Word position j is held in macro j div 5, in the 39-bit field at bits 39(j mod 5) + 38 to 39(j mod 5), with the packet word in the low 32 bits of the field and its 7 SECDED check bits in the top 7.
 The upper 61 bits of every macro word are unused and written as zero.
 A row is written whole in one cycle and read whole in one cycle.
-The copy writes row r of its packet in cycle P1 + 18 + r, r = 0 to R - 1, on its own cycle count.
-The packet counts as stored, and the readout may take it, from cycle P1 + 18 + R.
+The copy feeds its modules through one zero-suppression pipeline in successive cycles.
+It writes row r of its packet in cycle P1 + 20 + r, r = 0 to R - 1, on its own cycle count and for every ``N_MODULES``.
+The packet counts as stored, and the readout may take it, from cycle P1 + 20 + R.
 
 Readout
 -------
@@ -301,8 +302,8 @@ A single-bit error is corrected and counts one on ``STORE_CORR``.
 A word with a double-bit error is sent as zero and counts one on ``STORE_UNCORR``, and sets ``IRQ_STATUS.STORE_UNCORR``, so the receiver's CRC check fails for that packet while the framing holds.
 These count in cycle t + 1 for a row read in cycle t, so a read whose setup phase is in cycle t + 2 or later sees them.
 
-With the store empty and ``i_ro_ready`` high throughout, the first header word of an event is on the port in cycle P1 + 21 + R.
-For a 45-word packet and an L1A sampled at a boundary, that is 35 cycles after the sampled cycle s.
+With the store empty and ``i_ro_ready`` high throughout, the first header word of an event is on the port in cycle P1 + 23 + R.
+For a 45-word packet and an L1A sampled at a boundary, that is 37 cycles after the sampled cycle s.
 
 Settings and apply
 ------------------

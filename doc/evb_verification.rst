@@ -125,7 +125,7 @@ Cases
      - link frames whose sixth word arrives in each phase 0 to 8 on each module, some with gaps
    * - ``packet_sizes``
      - 3/32
-     - every cell above threshold, no cell above, random codes, twelve combinations of modes with random thresholds, and one 45-word packet on an idle store whose first word must be on the port 35 cycles after its sampled L1A (P1 + 21 + R)
+     - every cell above threshold, no cell above, random codes, twelve combinations of modes with random thresholds, and one 45-word packet on an idle store whose first word must be on the port 37 cycles after its sampled L1A (P1 + 23 + R)
    * - ``apply_traffic``
      - 3/32
      - mode and threshold changes under traffic with APPLY in each phase, a second APPLY while pending, a stalled shadow write, and L1As in the crossings around the apply boundary
@@ -218,7 +218,7 @@ Cases
      - 48 relocks, six with their strobes in each phase 0 to 7, an L1A in every crossing from three before each relock boundary to three after it (a quarter of them with a second L1A), in turn the last cycle of the crossing that the relock ends and the first cycle after it, and L1As whose row X or module row is a cut row, with the generator check of ``relock_first_pass``
    * - ``reset_phases``, ``reset_phases_m1_e4``
      - 3/32, 1/4
-     - 49 resets, each at P1 + 0 to P1 + 30 of a copy (so in each cycle of a row write, the ring reads, the counting, the store writes and the readout) or at F + 0 to F + 5 of a relock that cuts a row write in P + 1, P + 2 or P + 3 (so before, in and after the cycle of the cut mark), released in phase 8 or with a strobe in a random first cycle high, settings written in the first cycle high, and an L1A in each of crossings 9 to 21 of every run
+     - 51 resets, each at P1 + 0 to P1 + 32 of a copy (so in each cycle of a row write, the ring reads, the counting, the store writes and the readout) or at F + 0 to F + 5 of a relock that cuts a row write in P + 1, P + 2 or P + 3 (so before, in and after the cycle of the cut mark), released in phase 8 or with a strobe in a random first cycle high, settings written in the first cycle high, and an L1A in each of crossings 9 to 21 of every run
    * - ``upset_windows``
      - 3/32
      - a ``U`` line in every cycle around sixteen relocks (two in each phase), an ``APPLY`` next to each of their boundaries and sixteen more between them, and nine resets in the phases 0 to 8, released in phase 8 or with a strobe in a random first cycle high and followed by settings in that cycle, with the SEU counters summed by a ``C`` line before every reset and at the end

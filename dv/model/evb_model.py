@@ -30,7 +30,7 @@ MARK_OFFSET = 4  # the cut mark of a row is written in cycle F + 4
 CUT_MARK = 1 << 24
 BX_READ = 8
 COUNT_OFFSET = 10
-WRITE_OFFSET = 18
+WRITE_OFFSET = 20
 RELOCK_SPACING = 19  # cycles from a start or relock boundary to the next relock boundary, at least
 
 MODE_OFF, MODE_RAW, MODE_ZS = 0, 1, 2

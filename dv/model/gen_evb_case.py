@@ -342,8 +342,8 @@ def case_packet_sizes(s):
     def check(model, expect):
         sampled = CYCLES * 360
         seen = [x for x in model.seen if x.copy.crossing == 360 and len(x.copy.words) == 45]
-        if not seen or seen[0].first_valid != sampled + 35:
-            raise ValueError("the 45-word packet is not on the port 35 cycles after its L1A")
+        if not seen or seen[0].first_valid != sampled + 37:
+            raise ValueError("the 45-word packet is not on the port 37 cycles after its L1A")
         return "45-word packet first on the port %d cycles after the sampled L1A" % (seen[0].first_valid - sampled)
     s.require(check)
     s.at(385, 0)
@@ -2216,9 +2216,9 @@ def case_reset_phases(s):
     modes = {0: mode_word(1, 0), 1: mode_word(2, 3), 2: mode_word(1, 6)}
     thresholds = standard_thresholds(s)
 
-    # Resets at P1 + 0 to P1 + 30 of a copy, so also at P + 0 to P + 3 of a row write, and at F + 0 to F + 5
+    # Resets at P1 + 0 to P1 + 32 of a copy, so also at P + 0 to P + 3 of a row write, and at F + 0 to F + 5
     # of a relock that cuts a row write, so before, in and after the cycle of the cut mark
-    plan = [("copy", j) for j in range(31)] + [("mark", p, j) for p in range(3) for j in range(6)]
+    plan = [("copy", j) for j in range(33)] + [("mark", p, j) for p in range(3) for j in range(6)]
     epoch, release, horizon = 0, None, 40
     s.settings(1, 0, latency=latency, modes=modes, thresholds=thresholds)
     for index, item in enumerate(plan):

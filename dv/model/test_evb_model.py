@@ -98,7 +98,7 @@ def run(commands, n_modules=3, events=32):
 def test_latency_of_a_45_word_packet():
     scenario, model, _ = gen.build("packet_sizes")
     seen = [x for x in model.seen if len(x.copy.words) == 45 and x.copy.crossing == 360]
-    assert seen[0].first_valid == em.CYCLES * 360 + 35
+    assert seen[0].first_valid == em.CYCLES * 360 + 37
 
 
 def test_before_start_packet_and_readout_timing():
@@ -109,7 +109,7 @@ def test_before_start_packet_and_readout_timing():
     assert len(words) == 6
     assert words[1] == (6 << 3) | (7 << 9) | 1
     assert all(w == (m << 30) | (2 << 10) | em.FLAG_NO_FRAME for m, w in enumerate(words[2:5]))
-    assert model.seen[0].first_valid == em.CYCLES * 4 + 21 + 1
+    assert model.seen[0].first_valid == em.CYCLES * 4 + 23 + 1
 
 
 def test_ready_low_holds_the_stream_and_skid():
@@ -176,12 +176,12 @@ def store_traffic(commands, events=32):
 
 
 def test_store_write_holds_off_the_read():
-    # Ready low fills the buffer, and the drain from crossing 8 makes a row read due in cycle 81,
-    # where the copy of the L1A of crossing 6 writes its row, so the read moves to cycle 82.
-    commands = [("Y", 0, 0, 100, 1)] + [("T", k, 3) for k in range(1, 30)] + [("Y", 8, 0, 0, 1), ("Q", 80)]
+    # Ready low fills the buffer, and the drain from crossing 8 phase 2 makes a row read due in cycle 83,
+    # where the copy of the L1A of crossing 6 writes its row, so the read moves to cycle 84.
+    commands = [("Y", 0, 0, 100, 1)] + [("T", k, 3) for k in range(1, 30)] + [("Y", 8, 2, 0, 1), ("Q", 80)]
     reads, writes = store_traffic(commands)
     assert not set(reads) & set(writes)
-    assert 81 in writes and 82 in reads
+    assert 77 in reads and 83 in writes and 84 in reads
 
 
 def test_repeated_l1a_line_is_one_pulse():
