@@ -2394,8 +2394,8 @@ def case_relock_spacing(s):
     s.ready(20, 0, 20, 7)
 
     # The first relock of a pair cuts the row write in P + p + 1. The strobes of the second one are in phase p
-    # of the crossings that start at its boundary F, so it comes at F + 19 + p and cuts a row write as well.
-    # Its first strobe is where a count that kept the first relock's strobes would relock at once.
+    # of the crossings that start at the first one's boundary F, so it comes at F + 19 + p and cuts a row write
+    # as well. Its first strobe is where a count that kept the first relock's strobes would relock at once.
     planned = []
     for k, p in pairs:
         s.relock(k, p)

@@ -642,7 +642,7 @@ def relock_cycles(strobes, cycles=400):
 
 @pytest.mark.parametrize("phase", range(8))
 def test_next_relock_needs_three_strobes_of_its_own(phase):
-    # Regular strobes from pin cycle 8, then three in the given phase of crossings 2 to 4, so F = 37 + phase.
+    # Regular strobes from pin cycle 8, then three in the given phase of crossings 1 to 3, so F = 37 + phase.
     # The next strobes are in that phase of the crossings from F on.
     start = [8, 17]
     relock = [9 * k + 8 + phase + 1 for k in (1, 2, 3)]
