@@ -113,6 +113,11 @@ A frame belongs to the crossing in which its sixth word arrives.
 A good frame is stored only when the aligner is locked after it and the timer runs, and when two good frames complete in one crossing the later one is kept.
 A relock boundary ends its crossing as any boundary does, so the frame stored in the crossing that it ends goes into that crossing's row, and the flush of the event buffer discards no frame. It acts only on the row write and the copies that it cuts (see Latency ring and Ring reads).
 
+A relock takes three strobes of its own, because the timer clears its count of strobes in a wrong phase at every relock boundary, so a strobe that counted towards one relock never counts towards the next.
+After a relock boundary F, the three strobes of the next relock are on the pin in one wrong phase of the crossings that begin at F, the earliest in phase 0 of the first three (cycles F, F + 9 and F + 18).
+The next relock boundary is therefore F + 19 at the earliest, and relock boundaries are at least 19 cycles apart.
+The same holds for the first relock boundary after the start, because no strobe before the start counts.
+
 We call the count of boundaries since the timer started, saturating at 1023, the start count S.
 In crossing c (counted from 0 at the start) S equals c while c is below 1023.
 
@@ -143,6 +148,7 @@ Row a is written in crossing a + 1.
 With P the boundary of crossing a + 1, sub-row k of every module is written in cycle P + k (k = 0 to 3), so the tag is written last.
 A relock boundary F with P < F <= P + 3 cuts the write, so the sub-rows from cycle F on are not written and keep their old contents.
 In cycle F + 4 the ring then writes word 11 of row a for every module with the cut mark: tag a[15:9], bit 24 set and bits 23:0 zero.
+The next relock boundary comes 19 cycles after F at the earliest (see Crossing timer and links), so the cut mark is always written before it.
 A cut row therefore fails its tag check whatever the row held before, also when it was written before a reset with the same crossing number.
 The cut mark takes a port cycle of every module's macro 2, so a relock boundary that cuts a row write also cuts the copy that starts there (see Ring reads).
 The row writes of the new crossing start in cycle F as at any boundary.
@@ -268,10 +274,15 @@ Words of one packet, in order:
 Event store
 -----------
 
-The store has ten one-port macros, and word i of a packet sits in macro i mod 10, row i div 10, so a packet takes R = ceil(length / 10) rows.
-Row r of slot k is at address 5k + r of each macro, and each word is held with 7 SECDED check bits.
-The copy writes row r of its packet in cycle P1 + 18 + r, r = 0 to R - 1, on its own cycle count.
-The packet counts as stored, and the readout may take it, from cycle P1 + 18 + R.
+The store has two one-port macros with 256-bit words, and a store row is one word of each.
+Word i of a packet sits in row i div 10 at word position j = i mod 10, so a packet takes R = ceil(length / 10) rows.
+Row r of slot k is at address 5k + r of both macros.
+Word position j is held in macro j div 5, in the 39-bit field at bits 39(j mod 5) + 38 to 39(j mod 5), with the packet word in the low 32 bits of the field and its 7 SECDED check bits in the top 7.
+The upper 61 bits of every macro word are unused and written as zero.
+A row is written whole in one cycle and read whole in one cycle.
+The copy feeds its modules through one zero-suppression pipeline in successive cycles.
+It writes row r of its packet in cycle P1 + 20 + r, r = 0 to R - 1, on its own cycle count and for every ``N_MODULES``.
+The packet counts as stored, and the readout may take it, from cycle P1 + 20 + R.
 
 Readout
 -------
@@ -291,8 +302,8 @@ A single-bit error is corrected and counts one on ``STORE_CORR``.
 A word with a double-bit error is sent as zero and counts one on ``STORE_UNCORR``, and sets ``IRQ_STATUS.STORE_UNCORR``, so the receiver's CRC check fails for that packet while the framing holds.
 These count in cycle t + 1 for a row read in cycle t, so a read whose setup phase is in cycle t + 2 or later sees them.
 
-With the store empty and ``i_ro_ready`` high throughout, the first header word of an event is on the port in cycle P1 + 21 + R.
-For a 45-word packet and an L1A sampled at a boundary, that is 35 cycles after the sampled cycle s.
+With the store empty and ``i_ro_ready`` high throughout, the first header word of an event is on the port in cycle P1 + 23 + R.
+For a 45-word packet and an L1A sampled at a boundary, that is 37 cycles after the sampled cycle s.
 
 Settings and apply
 ------------------
@@ -431,9 +442,18 @@ Radiation tolerance
 -------------------
 
 Every FSM, counter, pointer, descriptor, setting and the event counter is held in three copies that are voted and refreshed every cycle.
-A cycle with a copy mismatch in any register of a group counts one SEU on that group's counter in that cycle, so a read whose setup phase is in the next cycle or later sees it.
 The groups are the modules (their aligner, their capture and write flags in the input unit, and their settings) and the global group (everything else).
 RAM words carry SECDED, and data registers (capture and write registers, the copy's data path and the read-ahead buffer) have one copy.
+
+An upset in cycle u changes one copy of a register after the rising edge that starts cycle u, and the edge that ends cycle u repairs it.
+A testbench makes one by inverting a bit of ``copy_r`` at the falling edge of cycle u (see Fault injection points).
+A cycle with a copy mismatch in any register of a group counts one SEU on that group's counter and sets ``IRQ_STATUS.SEU`` in that cycle, so an upset in cycle u takes effect at the end of cycle u like every other counter event:
+
+- a read whose setup phase is in cycle u + 1 or later sees the count and the bit, and a read set up in cycle u sees neither,
+- with ``IRQ_ENABLE.SEU`` set, ``o_irq`` is high from cycle u + 2,
+- a write-1-to-clear of ``IRQ_STATUS.SEU`` whose access cycle is u leaves the bit set, and a ``CTRL.CLEAR`` whose access cycle is u loses the count (see Registers).
+
+Upsets of one cycle count once for every group that they hit.
 
 Requests that meet
 ------------------
@@ -476,7 +496,7 @@ Testbenches inject upsets through these names only.
      - ``copy_r`` inside every ``vae_tmr_reg`` instance
    * - ring word w of module m, row r
      - ``u_ring.g_macro[3m + w mod 3].u_ram.mem_r[4r + w div 3]``, 39 bits, data in bits 31:0
-   * - store word i of slot k
-     - ``u_store.g_macro[i mod 10].u_ram.mem_r[5k + i div 10]``, 39 bits, data in bits 31:0
+   * - store word i of slot k, with j = i mod 10
+     - ``u_store.g_macro[j div 5].u_ram.mem_r[5k + i div 10]``, bits 39(j mod 5) + 38 : 39(j mod 5), data in the low 32 of them
 
 The RAM models start from unknown contents, so a testbench that starts them at random values must do so through these names or the simulator's random initial state.

@@ -85,8 +85,13 @@ For ``relock_first_pass`` and ``reset_stale_row`` the generator finds the cut ro
 
 A relock boundary ends its crossing as any boundary does, so the model writes the frame stored in that crossing into its row and the generator keeps every such frame.
 A frame whose sixth word arrives in the relock boundary cycle belongs to the new crossing.
+The model stops with an error when a relock boundary comes less than 19 cycles after the start or the relock boundary before it, which the timer rules never allow.
 
 The model takes every ``T`` line of one cycle as one pulse on the pin, as the testbench does, and the generator writes at most one ``T`` line per cycle.
+
+A ``U`` line is an upset in its cycle, which counts and sets ``IRQ_STATUS.SEU`` in that cycle.
+The testbench picks the register, so the model knows only the sum over the SEU counters, and a ``C`` line gets the sum of the upsets counted before the setup phases of its reads.
+The model stops with an error when an upset counts between the setup phases of the reads of one ``C`` line, and when one cycle has two ``U`` lines, because they count once or twice as the testbench puts them in one group or in two.
 
 The cases write their frame streams past both ends of the case.
 The generator then leaves out every frame that starts before the first cycle with ``i_rst_n`` high or ends after the ``Q`` crossing, because the testbench rejects such lines.
@@ -120,7 +125,7 @@ Cases
      - link frames whose sixth word arrives in each phase 0 to 8 on each module, some with gaps
    * - ``packet_sizes``
      - 3/32
-     - every cell above threshold, no cell above, random codes, twelve combinations of modes with random thresholds, and one 45-word packet on an idle store whose first word must be on the port 35 cycles after its sampled L1A (P1 + 21 + R)
+     - every cell above threshold, no cell above, random codes, twelve combinations of modes with random thresholds, and one 45-word packet on an idle store whose first word must be on the port 37 cycles after its sampled L1A (P1 + 23 + R)
    * - ``apply_traffic``
      - 3/32
      - mode and threshold changes under traffic with APPLY in each phase, a second APPLY while pending, a stalled shadow write, and L1As in the crossings around the apply boundary
@@ -213,7 +218,7 @@ Cases
      - 48 relocks, six with their strobes in each phase 0 to 7, an L1A in every crossing from three before each relock boundary to three after it (a quarter of them with a second L1A), in turn the last cycle of the crossing that the relock ends and the first cycle after it, and L1As whose row X or module row is a cut row, with the generator check of ``relock_first_pass``
    * - ``reset_phases``, ``reset_phases_m1_e4``
      - 3/32, 1/4
-     - 49 resets, each at P1 + 0 to P1 + 30 of a copy (so in each cycle of a row write, the ring reads, the counting, the store writes and the readout) or at F + 0 to F + 5 of a relock that cuts a row write in P + 1, P + 2 or P + 3 (so before, in and after the cycle of the cut mark), released in phase 8 or with a strobe in a random first cycle high, settings written in the first cycle high, and an L1A in each of crossings 9 to 21 of every run
+     - 51 resets, each at P1 + 0 to P1 + 32 of a copy (so in each cycle of a row write, the ring reads, the counting, the store writes and the readout) or at F + 0 to F + 5 of a relock that cuts a row write in P + 1, P + 2 or P + 3 (so before, in and after the cycle of the cut mark), released in phase 8 or with a strobe in a random first cycle high, settings written in the first cycle high, and an L1A in each of crossings 9 to 21 of every run
    * - ``upset_windows``
      - 3/32
      - a ``U`` line in every cycle around sixteen relocks (two in each phase), an ``APPLY`` next to each of their boundaries and sixteen more between them, and nine resets in the phases 0 to 8, released in phase 8 or with a strobe in a random first cycle high and followed by settings in that cycle, with the SEU counters summed by a ``C`` line before every reset and at the end
@@ -223,6 +228,12 @@ Cases
    * - ``relock_frames``
      - 3/32
      - 24 relocks, three with their strobes in each phase 0 to 7, so the crossings that they and the regular strobes' relocks end last 1 to 8 cycles. In every such crossing each module has a frame whose sixth word arrives in turn in each cycle of the crossing or in the relock boundary, with frames in the crossings before and after, and L1As read these rows through delays 0, 3 and 6 and also read the cut rows. The generator stops when a frame of such a crossing is not in the packet that reads its row, when a frame of a relock boundary is in the row before or when some crossing length and phase has no frame read with cell data, and it runs the cut-row check of ``relock_first_pass``
+   * - ``relock_spacing``
+     - 3/32
+     - twelve pairs of relocks. The first of a pair has its strobes in phase 0, 1 or 2, so its boundary F cuts a row write, and the second has its strobes in the same phase of the crossings that begin at F, so it comes at F + 19 (the smallest spacing), F + 20 or F + 21 and cuts the row write of its crossing as well. Its first strobe is where a count that kept the first relock's strobes would relock at once. An L1A in every crossing from two before each relock boundary to two after it, L1As that read the cut rows, one that starts at each cutting relock, and the cut-row check of ``relock_first_pass``. The generator stops when a pair is not where it was placed, when a cut mark is missing or when the closest relock boundaries are not 19 cycles apart
+   * - ``upset_irq``
+     - 3/32
+     - 50 upsets with ``IRQ_ENABLE.SEU`` set and ``IRQ_STATUS`` read in setup phases two and one cycles before, in and one to three cycles after the upset's cycle, the SEU counters summed by ``C`` lines whose reads end in that cycle or the one before and start in the cycle after or the one after that, write-1-to-clear and ``CTRL.CLEAR`` with their access cycles before, in and after an upset's cycle, upsets one and two cycles apart, and upsets next to a write-1-to-clear that leave ``o_irq`` high for one cycle or low for one or two. The generator stops when a read, a sum or an ``o_irq`` edge of the model differs from the one it derives from the rule
 
 Test plan cover points
 ----------------------
@@ -310,8 +321,7 @@ It stops after 20 mismatches, at an APB access without ``PREADY`` for 64 cycles,
 Fault injection
 ~~~~~~~~~~~~~~~
 
-A ``V`` line inverts one bit at the falling edge of its cycle, in ``u_ring.g_macro[j].u_ram.mem_r[addr]`` of the design for ring macro j.
-For store word j it inverts bit 39 (j mod 5) + bit of ``u_store.g_macro[j div 5].u_ram.mem_r[addr]``, because each store macro holds five codewords of a row.
+A ``V`` line inverts one bit at the falling edge of its cycle, bit ``bit`` of ``u_ring.g_macro[j].u_ram.mem_r[addr]`` in the ring, and bit 39(j mod 5) + ``bit`` of ``u_store.g_macro[j div 5].u_ram.mem_r[addr]`` in the store.
 Generate-block indices must be constants, so ``vae_evb_tb_ram.sv`` places one hook for each macro, 3 ``N_MODULES`` in the ring and two in the store.
 The ring macros have 2,048 words and the store macros 5 ``EVENTS``.
 

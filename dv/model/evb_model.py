@@ -18,7 +18,7 @@ EVENT_MASK = 0xFFFFFF
 RING_ROWS = 512
 ROW_WORDS = 12
 SUB_ROWS = 4
-STORE_MACROS = 10
+STORE_ROW_WORDS = 10
 SLOT_ROWS = 5
 BUFFER_WORDS = 20
 START_LIMIT = 1023
@@ -30,7 +30,8 @@ MARK_OFFSET = 4  # the cut mark of a row is written in cycle F + 4
 CUT_MARK = 1 << 24
 BX_READ = 8
 COUNT_OFFSET = 10
-WRITE_OFFSET = 18
+WRITE_OFFSET = 20
+RELOCK_SPACING = 19  # cycles from a start or relock boundary to the next relock boundary, at least
 
 MODE_OFF, MODE_RAW, MODE_ZS = 0, 1, 2
 FLAG_NO_FRAME, FLAG_UNLOCKED, FLAG_BX_MISMATCH, FLAG_STALE, FLAG_DOUBLE = 1, 2, 4, 8, 16
@@ -143,11 +144,12 @@ def ring_location(m, row, w):
 
 
 def store_location(slot, i):
-    return i % STORE_MACROS, SLOT_ROWS * slot + i // STORE_MACROS
+    """Word position in the store row and the row's address of packet word i of a slot."""
+    return i % STORE_ROW_WORDS, SLOT_ROWS * slot + i // STORE_ROW_WORDS
 
 
 class Memory:
-    """One-port macros holding a data word and the bits flipped since the word was last written."""
+    """RAM words, each holding a data word and the bits flipped since the word was last written."""
 
     def __init__(self, macros, depth):
         self.value = [[None] * depth for _ in range(macros)]
@@ -331,7 +333,7 @@ class Model(case_file.ApbMaster):
     def __init__(self, n_modules, events):
         self.n_modules, self.events = n_modules, events
         self.ring = Memory(3 * 3, SUB_ROWS * RING_ROWS)
-        self.store = Memory(STORE_MACROS, SLOT_ROWS * 32)
+        self.store = Memory(STORE_ROW_WORDS, SLOT_ROWS * 32)
         self.notes = {"accepted": 0, "missed": 0, "cut": 0, "before": 0, "l1a_errors": 0}
         self.marks = []  # (cycle, arrival crossing) of every cut mark written
         self.now = -RESET_LEAD
@@ -344,6 +346,7 @@ class Model(case_file.ApbMaster):
     def reset_state(self):
         n = self.n_modules
         self.timer = Timer()
+        self.spacing_from = None  # the start or relock boundary that the next relock is measured from
         self.start_count = 0
         self.shadow = Settings(self.events)
         self.active = self.shadow.copy()
@@ -385,7 +388,12 @@ class Model(case_file.ApbMaster):
 
     def apply_counts(self, t):
         for name, module, amount in self.counts.pop(t, ()):
-            if module is None:
+            if name == "UPSET":
+                # The testbench picks the register, so only the sum over the SEU counters is known
+                if t != self.clear_cycle:
+                    self.upsets += amount
+                self.irq_status |= IRQ_SEU
+            elif module is None:
                 if t != self.clear_cycle:
                     self.counters[name] = min(0xFFFF, self.counters[name] + amount)
                 self.irq_status |= GLOBAL_IRQ.get(name, 0)
@@ -413,6 +421,11 @@ class Model(case_file.ApbMaster):
         timer = self.timer
         row_cut = False
         if event == "relock":
+            # The cut mark relies on the spacing that the timer rules give, so a closer relock stops the model
+            if self.spacing_from is not None and t - self.spacing_from < RELOCK_SPACING:
+                raise ValueError("relock boundary in cycle %d, %d cycles after the boundary in cycle %d" % (
+                    t, t - self.spacing_from, self.spacing_from))
+            self.spacing_from = t
             for copy in self.copies:
                 if copy.p1 is not None and not copy.before and copy.p1 < t <= copy.p1 + BX_READ:
                     copy.cut = True
@@ -422,6 +435,7 @@ class Model(case_file.ApbMaster):
         if event == "start":
             self.start_count = 0
             self.ring_pending = None
+            self.spacing_from = t
         else:
             self.start_count = min(START_LIMIT, self.start_count + 1)
             arrival = timer.crossing - 1
@@ -621,7 +635,7 @@ class Model(case_file.ApbMaster):
 
     def finish_packet(self, copy, words):
         copy.words = words
-        copy.rows = (len(words) + STORE_MACROS - 1) // STORE_MACROS
+        copy.rows = (len(words) + STORE_ROW_WORDS - 1) // STORE_ROW_WORDS
         copy.stored = copy.p1 + WRITE_OFFSET + copy.rows
         for r in range(copy.rows):
             cycle = copy.p1 + WRITE_OFFSET + r
@@ -629,7 +643,7 @@ class Model(case_file.ApbMaster):
             self.store_writes[cycle] = self.store_writes.get(cycle, 0) + 1
 
     def store_write(self, copy, r):
-        for i in range(STORE_MACROS * r, min(len(copy.words), STORE_MACROS * (r + 1))):
+        for i in range(STORE_ROW_WORDS * r, min(len(copy.words), STORE_ROW_WORDS * (r + 1))):
             self.write_memory(self.store, *store_location(copy.slot, i), copy.words[i])
 
     def run_agenda(self, t):
@@ -658,8 +672,8 @@ class Model(case_file.ApbMaster):
         if self.copies and not writing:
             copy = self.copies[0]
             if copy.stored is not None and t >= copy.stored:
-                first = STORE_MACROS * copy.next_row
-                last = min(len(copy.words), first + STORE_MACROS)
+                first = STORE_ROW_WORDS * copy.next_row
+                last = min(len(copy.words), first + STORE_ROW_WORDS)
                 if len(self.buffer) + len(self.arriving) + last - first <= BUFFER_WORDS:
                     read = [self.store_word(t, copy, i) for i in range(first, last)]
                     copy.next_row += 1
@@ -847,6 +861,8 @@ class Model(case_file.ApbMaster):
 
     # APB MASTER
     def apb_read(self, t, addr):
+        if self.apb_next in self.sum_reads:
+            self.sum_reads[self.apb_next] = self.upsets
         return self.read(addr)
 
     def apb_write(self, t, addr, data):
@@ -962,7 +978,7 @@ class Model(case_file.ApbMaster):
         self.seen = []
         self.seen_first = {}
         self.current = None
-        sum_requests = {max(entry[0]): entry for entry in self.sums}
+        self.sum_reads = {index: None for entry in self.sums for index in entry[0]}
         stop = CYCLES * (last + 1)
         self.trace_valid = bytearray(stop + RESET_LEAD)
         self.trace_ready = bytearray(stop + RESET_LEAD)
@@ -1042,11 +1058,7 @@ class Model(case_file.ApbMaster):
                 elif kind == "B":
                     self.timer.bcr(self.active.bcr)
                 elif kind == "U":
-                    # The testbench picks the group, so only the total and the interrupt bit are known.
-                    self.upsets += 1
-                    self.irq_status |= IRQ_SEU
-            if self.apb_next and self.apb_next - 1 in sum_requests and sum_requests[self.apb_next - 1][1] is None:
-                sum_requests[self.apb_next - 1][1] = self.upsets
+                    self.upset(t)
             self.apply_counts(t)
 
             # END OF CYCLE
@@ -1059,7 +1071,18 @@ class Model(case_file.ApbMaster):
                 self.reset_edge(t)
         if self.apb_next < len(self.apb_ops):
             raise ValueError("APB operation %d did not finish before the end of the case" % self.apb_next)
+        for entry in self.sums:
+            totals = {self.sum_reads[index] for index in entry[0]}
+            if len(totals) != 1:
+                raise ValueError("an upset counts between the reads %s of a C line" % entry[0])
+            entry[1] = totals.pop()
         return self.expectation(last)
+
+    # Two upsets of one cycle count once or twice, as the testbench puts them in one group or in two.
+    def upset(self, t):
+        if t in self.counts and any(name == "UPSET" for name, _, _ in self.counts[t]):
+            raise ValueError("two U lines at crossing %d phase %d" % (t // CYCLES, t % CYCLES))
+        self.count_at(t, "UPSET")
 
     def flip(self, item):
         _, _, _, target, macro, addr, bit = item

@@ -342,8 +342,8 @@ def case_packet_sizes(s):
     def check(model, expect):
         sampled = CYCLES * 360
         seen = [x for x in model.seen if x.copy.crossing == 360 and len(x.copy.words) == 45]
-        if not seen or seen[0].first_valid != sampled + 35:
-            raise ValueError("the 45-word packet is not on the port 35 cycles after its L1A")
+        if not seen or seen[0].first_valid != sampled + 37:
+            raise ValueError("the 45-word packet is not on the port 37 cycles after its L1A")
         return "45-word packet first on the port %d cycles after the sampled L1A" % (seen[0].first_valid - sampled)
     s.require(check)
     s.at(385, 0)
@@ -436,6 +436,8 @@ def hit_cut_rows(s, stop, latency, delays):
         taken.add((epoch, a + 1))
         l1a_sampled(s, relock - 1)
         for x in sorted({a} | {a + 1 + d for d in delays}):
+            if (epoch, x) in targets:
+                continue
             c = x + latency
             if (epoch, c) in taken or (epoch, c + 1) not in starts:
                 raise ValueError("the L1A for row X %d of cut row %d has no crossing of its own" % (x, a))
@@ -1799,7 +1801,7 @@ def store_faults(s, model, share):
         for i in rng.choice(len(copy.words), count, replace=False):
             i = int(i)
             read = model.store_reads.get((copy.p1, i))
-            first = copy.p1 + em.WRITE_OFFSET + i // em.STORE_MACROS + 1
+            first = copy.p1 + em.WRITE_OFFSET + i // em.STORE_ROW_WORDS + 1
             if read is None or read - 2 < first:
                 continue
             flip_word(s, int(rng.integers(first, read - 1)), "S", *em.store_location(copy.slot, i),
@@ -2214,9 +2216,9 @@ def case_reset_phases(s):
     modes = {0: mode_word(1, 0), 1: mode_word(2, 3), 2: mode_word(1, 6)}
     thresholds = standard_thresholds(s)
 
-    # Resets at P1 + 0 to P1 + 30 of a copy, so also at P + 0 to P + 3 of a row write, and at F + 0 to F + 5
+    # Resets at P1 + 0 to P1 + 32 of a copy, so also at P + 0 to P + 3 of a row write, and at F + 0 to F + 5
     # of a relock that cuts a row write, so before, in and after the cycle of the cut mark
-    plan = [("copy", j) for j in range(31)] + [("mark", p, j) for p in range(3) for j in range(6)]
+    plan = [("copy", j) for j in range(33)] + [("mark", p, j) for p in range(3) for j in range(6)]
     epoch, release, horizon = 0, None, 40
     s.settings(1, 0, latency=latency, modes=modes, thresholds=thresholds)
     for index, item in enumerate(plan):
@@ -2380,6 +2382,206 @@ def case_ram_cut_marks(s):
         turn["cut"], turn["near"], store))
 
 
+def case_relock_spacing(s):
+    rng = s.rng
+    latency, delays = 10, [0, 3, 6]
+    quick_setup(s, latency=latency, modes={0: mode_word(1, 0), 1: mode_word(2, 3), 2: mode_word(2, 6)},
+                thresholds=standard_thresholds(s))
+    pairs = [(40 + 50 * i, (0, 1, 2, 0)[i % 4]) for i in range(12)]
+    last = pairs[-1][0] + 60
+    stop = CYCLES * (last + 1)
+    s.stream(-1, last + 10, range(s.n_modules), shower_source(s), delays=delays)
+    s.ready(20, 0, 20, 7)
+
+    # The first relock of a pair cuts the row write in P + p + 1. The strobes of the second one are in phase p
+    # of the crossings that start at the first one's boundary F, so it comes at F + 19 + p and cuts a row write
+    # as well. Its first strobe is where a count that kept the first relock's strobes would relock at once.
+    planned = []
+    for k, p in pairs:
+        s.relock(k, p)
+        boundary = CYCLES * k + p + 1
+        for j in range(3):
+            pin_at(s, "S", boundary + p + CYCLES * j)
+        s.command("N", k + 1)
+        s.command("N", k + 2)
+        planned.append((boundary, boundary + em.RELOCK_SPACING + p))
+    starts, ends = crossing_starts(s, stop)
+    crossing_at, _, _ = timeline(s.commands, stop, s.bcr_delay)
+
+    # L1As read the cut rows, one starts at each cut relock, and one is in every crossing around each boundary
+    targets = hit_cut_rows(s, stop, latency, delays)
+    taken = {crossing_at[CYCLES * c[1] + c[2] + 1] for c in s.commands if c[0] == "T"}
+    for (epoch, c), event in sorted(ends.items()):
+        if event != "relock":
+            continue
+        for cc in range(c - 2, c + 3):
+            if (epoch, cc) not in taken and (epoch, cc + 1) in starts:
+                taken.add((epoch, cc))
+                l1a_sampled(s, int(rng.integers(starts[(epoch, cc)], starts[(epoch, cc + 1)])))
+    for k, _ in pairs:
+        s.at(k + 30, 0)
+        for name in ("RELOCK_CUT", "RING_UNCORR", "L1A_ERR"):
+            s.read(COUNTER[name])
+        s.read(STATUS)
+    s.require(cut_row_check(s, stop, targets))
+    cut = {relock for _, _, relock in cut_rows(s, stop)}
+
+    def check(model, expect):
+        boundaries = relock_boundaries(s, stop)
+        marks = {t for t, _ in model.marks}
+        for first, second in planned:
+            if first not in boundaries or second not in boundaries or not {first, second} <= cut:
+                raise ValueError("the relocks planned at cycles %d and %d are not both there and cutting" % (
+                    first, second))
+            if boundaries[boundaries.index(first) + 1] != second:
+                raise ValueError("another relock between cycles %d and %d" % (first, second))
+            if not {first + em.MARK_OFFSET, second + em.MARK_OFFSET} <= marks:
+                raise ValueError("no cut mark four cycles after the relocks in cycles %d and %d" % (first, second))
+        spacing = min(b - a for a, b in zip(boundaries, boundaries[1:]))
+        if spacing != em.RELOCK_SPACING:
+            raise ValueError("the closest relock boundaries are %d cycles apart" % spacing)
+        return "%d relock pairs %s cycles apart, %d relocks, each of the pairs cutting two row writes" % (
+            len(planned), sorted({b - a for a, b in planned}), len(boundaries))
+    s.require(check)
+    s.at(last - 10, 0)
+    s.counters()
+    s.command("Q", last)
+
+
+def case_upset_irq(s):
+    n = s.n_modules
+    quick_setup(s, modes={0: mode_word(1), 1: mode_word(2), 2: mode_word(2, 1)}, thresholds=standard_thresholds(s))
+    s.write(IRQ_ENABLE, em.IRQ_SEU)
+    enabled = s.cursor - 1
+    counters = [COUNTER["SEU"]] + [page(m, MODULE_COUNTER["SEU"]) for m in range(n)]
+    upsets, clears, counter_clears = [], [], []  # upset cycles, access cycles of write-1-to-clear and CTRL.CLEAR
+    status_reads, sums = [], []
+
+    def upset(cycle):
+        pin_at(s, "U", cycle)
+        upsets.append(cycle)
+
+    def read_status(cycle):
+        s.cursor = cycle
+        status_reads.append((s.read(IRQ_STATUS), cycle))
+
+    def clear_bit(cycle):
+        s.cursor = cycle - 1
+        s.write(IRQ_STATUS, em.IRQ_SEU)
+        clears.append(cycle)
+
+    def clear_counters(cycle):
+        s.cursor = cycle - 1
+        s.write(CTRL, 1 << 8)
+        counter_clears.append(cycle)
+
+    def counter_sum(first, turn):
+        s.cursor = first
+        order = counters[turn % len(counters):] + counters[:turn % len(counters)]
+        operations = [s.read(addr, 0) for addr in order]
+        s.command("C", operations)
+        sums.append((operations, first))
+
+    # Blocks six crossings apart, each with its upset u in another phase
+    k = 16
+    for block in range(36):
+        u = CYCLES * k + 12 + block % 9
+        kind, parity = divmod(block, 2)
+        kind %= 6
+        if kind == 0:
+            # IRQ_STATUS set up in u - 2, u and u + 2, or in u - 1, u + 1 and u + 3
+            upset(u)
+            for offset in (-2, 0, 2):
+                read_status(u + offset + parity)
+            clear_bit(u + 7)
+            read_status(u + 8)
+        elif kind == 1:
+            # The SEU counters read before and after the upset, the last before it in u or u - 1
+            count = 2 * len(counters)
+            counter_sum(u - parity - count + 2, block)
+            upset(u)
+            counter_sum(u - parity + 2, block + 1)
+            read_status(s.cursor)
+            clear_bit(s.cursor + 1)
+        elif kind == 2:
+            # Write-1-to-clear with its access cycle before, in or after the upset's cycle. The bit is set in
+            # advance for the clear in u, which it keeps, and the clear in u + 1 leaves o_irq high for one cycle.
+            clear_at = u - 1 + (parity + block // 12) % 3
+            if clear_at == u:
+                upset(u - 10)
+            upset(u)
+            clear_bit(clear_at)
+            read_status(s.cursor)
+            read_status(s.cursor)
+            clear_bit(s.cursor + 1)
+        elif kind == 3:
+            # CTRL.CLEAR with its access cycle before, in or after the upset's cycle, and the one in u loses the count
+            clear_at = u - 1 + (parity + block // 12) % 3
+            upset(u)
+            clear_counters(clear_at)
+            counter_sum(s.cursor + 1, block)
+            read_status(s.cursor)
+            clear_bit(s.cursor + 1)
+        elif kind == 4:
+            # Upsets one or two cycles apart count twice
+            upset(u)
+            upset(u + 1 + parity)
+            read_status(u + 1)
+            counter_sum(u + 4, block)
+            clear_bit(s.cursor + 1)
+        else:
+            # An upset right after a write-1-to-clear, with o_irq low for one cycle or two
+            upset(u - 6)
+            clear_bit(u - 1 - parity)
+            upset(u)
+            read_status(u + 1)
+            clear_bit(s.cursor + 1)
+        k += 6
+    last = k + 10
+    s.stream(-1, last + 10, range(n), shower_source(s))
+    for kk in range(20, last - 20, 7):
+        s.l1a(kk, kk % 9)
+    for kk in range(15, last, 4):
+        s.irq(kk)
+    s.at(last - 6, 0)
+    s.counters()
+    s.command("Q", last)
+
+    # An upset in cycle u sets the bit and counts in cycle u, so a read set up in u + 1 sees both, and o_irq
+    # follows the bit held in the cycle before
+    held, bit = {}, 0
+    for t in range(-em.RESET_LEAD, CYCLES * (last + 1)):
+        held[t] = bit
+        bit = int((bit and t not in clears) or t in upsets)
+
+    def counted(cycle):
+        cleared = max([t for t in counter_clears if t < cycle], default=-CYCLES)
+        return sum(1 for t in upsets if cleared < t < cycle)
+
+    def check(model, expect):
+        for op, cycle in status_reads:
+            entry = model.apb_ops[op]
+            if entry["setup"] != cycle or bool(entry["rdata"] & em.IRQ_SEU) != held[cycle]:
+                raise ValueError("IRQ_STATUS read %d set up in cycle %d returns %08x" % (
+                    op, entry["setup"], entry["rdata"]))
+        for operations, first in sums:
+            total = next(value for indices, value in model.sums if indices == operations)
+            setups = [model.apb_ops[op]["setup"] for op in operations]
+            if setups != list(range(first, first + 2 * len(operations), 2)) or total != counted(first):
+                raise ValueError("SEU counters read from cycle %d add up to %d, not %d" % (
+                    first, total, counted(first)))
+        edges, level = [(-CYCLES, 0)], 0
+        for t in range(enabled + 2, CYCLES * (last + 1)):
+            if held[t - 1] != level:
+                level = held[t - 1]
+                edges.append((t, level))
+        if model.irq_changes != edges:
+            raise ValueError("o_irq changes %s, expected %s" % (model.irq_changes[:6], edges[:6]))
+        return "%d upsets, %d IRQ_STATUS reads and %d SEU counter sums next to them, o_irq changes in %d cycles" % (
+            len(upsets), len(status_reads), len(sums), len(edges) - 1)
+    s.require(check)
+
+
 CASES.update({
     "fault_mix_a": (3, 32, 201, fault_mix(3000)),
     "fault_mix_b": (3, 32, 202, fault_mix(3000, resets=2, fill=True)),
@@ -2392,6 +2594,8 @@ CASES.update({
     "upset_windows": (3, 32, 209, case_upset_windows),
     "ram_cut_marks": (3, 32, 210, case_ram_cut_marks),
     "relock_frames": (3, 32, 211, case_relock_frames),
+    "relock_spacing": (3, 32, 212, case_relock_spacing),
+    "upset_irq": (3, 32, 213, case_upset_irq),
 })
 
 

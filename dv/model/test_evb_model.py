@@ -2,6 +2,7 @@ import os
 import sys
 import zlib
 
+import numpy as np
 import pytest
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -97,7 +98,7 @@ def run(commands, n_modules=3, events=32):
 def test_latency_of_a_45_word_packet():
     scenario, model, _ = gen.build("packet_sizes")
     seen = [x for x in model.seen if len(x.copy.words) == 45 and x.copy.crossing == 360]
-    assert seen[0].first_valid == em.CYCLES * 360 + 35
+    assert seen[0].first_valid == em.CYCLES * 360 + 37
 
 
 def test_before_start_packet_and_readout_timing():
@@ -108,7 +109,7 @@ def test_before_start_packet_and_readout_timing():
     assert len(words) == 6
     assert words[1] == (6 << 3) | (7 << 9) | 1
     assert all(w == (m << 30) | (2 << 10) | em.FLAG_NO_FRAME for m, w in enumerate(words[2:5]))
-    assert model.seen[0].first_valid == em.CYCLES * 4 + 21 + 1
+    assert model.seen[0].first_valid == em.CYCLES * 4 + 23 + 1
 
 
 def test_ready_low_holds_the_stream_and_skid():
@@ -161,7 +162,7 @@ def store_traffic(commands, events=32):
     read_word, write_row = model.store_word, model.store_write
 
     def logged_read(t, copy, i):
-        if i % em.STORE_MACROS == 0:
+        if i % em.STORE_ROW_WORDS == 0:
             reads.append(t)
         return read_word(t, copy, i)
 
@@ -175,12 +176,12 @@ def store_traffic(commands, events=32):
 
 
 def test_store_write_holds_off_the_read():
-    # Ready low fills the buffer, and the drain from crossing 8 makes a row read due in cycle 81,
-    # where the copy of the L1A of crossing 6 writes its row, so the read moves to cycle 82.
-    commands = [("Y", 0, 0, 100, 1)] + [("T", k, 3) for k in range(1, 30)] + [("Y", 8, 0, 0, 1), ("Q", 80)]
+    # Ready low fills the buffer, and the drain from crossing 8 phase 2 makes a row read due in cycle 83,
+    # where the copy of the L1A of crossing 6 writes its row, so the read moves to cycle 84.
+    commands = [("Y", 0, 0, 100, 1)] + [("T", k, 3) for k in range(1, 30)] + [("Y", 8, 2, 0, 1), ("Q", 80)]
     reads, writes = store_traffic(commands)
     assert not set(reads) & set(writes)
-    assert 81 in writes and 82 in reads
+    assert 77 in reads and 83 in writes and 84 in reads
 
 
 def test_repeated_l1a_line_is_one_pulse():
@@ -554,3 +555,143 @@ def test_irq_apply_edges_case_meets_its_rules(name):
     scenario, model, expect = gen.build(name)
     assert scenario.results[0].startswith("%d applies" % len(model.applies))
     assert len(irq_lines(expect)) == 10
+
+
+# UPSETS
+def at(cycle, *fields):
+    return (fields[0], cycle // em.CYCLES, cycle % em.CYCLES) + fields[1:]
+
+
+SEU_COUNTERS = [gen.COUNTER["SEU"]] + [gen.page(m, 0xF0) for m in range(3)]
+
+
+@pytest.mark.parametrize("offset", [-2, -1, 0, 1, 2])
+def test_upset_is_seen_from_the_cycle_after_it(offset):
+    upset = em.CYCLES * 3 + 4
+    _, expect = run([at(upset, "U"), at(upset + offset, "R", IRQ_STATUS), ("Q", 8)])
+    assert read_result(expect) == (em.IRQ_SEU if offset >= 1 else 0)
+
+
+@pytest.mark.parametrize("first, total", [(-6, 0), (-7, 0), (1, 1), (2, 1)])
+def test_upset_counts_in_its_own_cycle(first, total):
+    # The four SEU counters read every second cycle, all before the upset or all after it
+    upset = em.CYCLES * 3 + 4
+    reads = [at(upset + first + 2 * i, "R", addr, 0) for i, addr in enumerate(SEU_COUNTERS)]
+    model, expect = run([at(upset, "U")] + reads + [("C", [0, 1, 2, 3]), ("Q", 8)])
+    assert model.sums == [[[0, 1, 2, 3], total]]
+    assert "C %d 0 1 2 3" % total in expect
+
+
+def test_irq_rises_two_cycles_after_the_upset():
+    upset = em.CYCLES * 3 + 4
+    commands = [("W", 1, 0, IRQ_ENABLE, em.IRQ_SEU), at(upset, "U"), at(upset + 4, "W", IRQ_STATUS, em.IRQ_SEU),
+                at(upset + 5, "U"), ("Q", 8)]
+    _, expect = run(commands)
+    # The clear's access cycle is upset + 5, where the second upset keeps the bit
+    assert irq_lines(expect) == [(-1, 0, 0), (3, 6, 1)]
+    _, expect = run(commands[:3] + [at(upset + 7, "U"), ("Q", 8)])
+    assert irq_lines(expect) == [(-1, 0, 0), (3, 6, 1), (4, 2, 0), (4, 4, 1)]
+
+
+@pytest.mark.parametrize("offset, total", [(-1, 1), (0, 0), (1, 0)])
+def test_upset_in_the_cycle_of_a_counter_clear_is_lost(offset, total):
+    # CTRL.CLEAR with its access cycle next to the second upset, and the interrupt bit set either way
+    upset = em.CYCLES * 3 + 4
+    reads = [at(upset + 6 + 2 * i, "R", addr, 0) for i, addr in enumerate(SEU_COUNTERS)]
+    commands = [at(upset - 6, "U"), at(upset, "U"), at(upset + offset - 1, "W", 0x008, 1 << 8)] + reads + [
+        at(upset + 14, "R", IRQ_STATUS), ("C", [1, 2, 3, 4]), ("Q", 8)]
+    model, expect = run(commands)
+    assert model.sums[0][1] == total
+    assert read_result(expect, 5) == em.IRQ_SEU
+
+
+def test_two_upsets_in_one_cycle_stop_the_model():
+    with pytest.raises(ValueError, match="two U lines"):
+        run([("U", 3, 4), ("U", 3, 4), ("Q", 6)])
+
+
+def test_upset_between_the_reads_of_a_sum_stops_the_model():
+    reads = [("R", 3, 2 * i, addr, 0) for i, addr in enumerate(SEU_COUNTERS)]
+    with pytest.raises(ValueError, match="between the reads"):
+        run(reads + [("U", 3, 3), ("C", [0, 1, 2, 3]), ("Q", 6)])
+
+
+def test_upset_irq_case_meets_its_rule():
+    # The case's own check derives every read, sum and o_irq edge from the rule and compares the model
+    scenario, model, expect = gen.build("upset_irq")
+    assert scenario.results[0].startswith("50 upsets, 60 IRQ_STATUS reads and 24 SEU counter sums")
+
+
+def test_upset_irq_case_stops_on_an_upset_counted_a_cycle_late(monkeypatch):
+    monkeypatch.setattr(em.Model, "upset", lambda self, t: self.count_at(t + 1, "UPSET"))
+    with pytest.raises(ValueError):
+        gen.build("upset_irq")
+
+
+# RELOCK SPACING
+def relock_cycles(strobes, cycles=400):
+    """Cycles of the start and of every relock boundary for strobes on the pin in the given cycles."""
+    timer = em.Timer()
+    found = []
+    for t in range(cycles):
+        event, _ = timer.step(t - 1 in strobes)
+        if event in ("start", "relock"):
+            found.append((t, event))
+    return found
+
+
+@pytest.mark.parametrize("phase", range(8))
+def test_next_relock_needs_three_strobes_of_its_own(phase):
+    # Regular strobes from pin cycle 8, then three in the given phase of crossings 1 to 3, so F = 37 + phase.
+    # The next strobes are in that phase of the crossings from F on.
+    start = [8, 17]
+    relock = [9 * k + 8 + phase + 1 for k in (1, 2, 3)]
+    boundary = relock[-1] + 1
+    following = [boundary + phase + 9 * j for j in range(3)]
+    found = relock_cycles(set(start + relock + following))
+    assert found == [(9, "start"), (boundary, "relock"), (boundary + 19 + phase, "relock")]
+
+
+def test_relocks_are_at_least_nineteen_cycles_apart():
+    # Strobes on the pin mostly in one wrong phase of the running timer, which moves after every relock.
+    # The closest relock boundaries are exactly 19 cycles apart.
+    rng = np.random.default_rng(5)
+    timer = em.Timer()
+    pin, target, last, spacings = False, 0, None, []
+    for t in range(20000):
+        event, _ = timer.step(pin)
+        if event in ("start", "relock"):
+            if event == "relock":
+                spacings.append(t - last)
+            last = t
+            target = int(rng.integers(0, 8))
+        pin = rng.random() < (0.9 if timer.phase == target or not timer.running else 0.04)
+    assert len(spacings) > 300 and min(spacings) == em.RELOCK_SPACING
+
+
+def test_relock_closer_than_the_spacing_stops_the_model(monkeypatch):
+    # A timer that relocks again ten cycles after every relock of the rules
+    step = em.Timer.step
+
+    def early(self, strobe):
+        event, error = step(self, strobe)
+        countdown = getattr(self, "countdown", None)
+        if event == "relock":
+            self.countdown = 10
+        elif countdown is not None:
+            self.countdown -= 1
+            if self.countdown == 0:
+                self.countdown = None
+                self.phase = 0
+                self.crossing += 1
+                return "relock", error
+        return event, error
+    monkeypatch.setattr(em.Timer, "step", early)
+    with pytest.raises(ValueError, match="10 cycles after"):
+        run([("S", 1, 3), ("S", 2, 3), ("S", 3, 3), ("N", 2), ("N", 3), ("Q", 8)])
+
+
+def test_relock_spacing_case_pairs_cutting_relocks():
+    scenario, model, _ = gen.build("relock_spacing")
+    assert scenario.results[0].startswith("27 cut rows: 81 module reads stale, 27 BX words bad")
+    assert scenario.results[1].startswith("12 relock pairs [19, 20, 21] cycles apart")
