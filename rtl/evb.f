@@ -7,6 +7,7 @@ common/vae_secded_enc.sv
 common/vae_secded_dec.sv
 common/vae_ram_1rw.sv
 common/vae_timer.sv
+common/vae_apb_completer.sv
 input/vae_aligner.sv
 evb/vae_evb_input.sv
 evb/vae_evb_ring.sv

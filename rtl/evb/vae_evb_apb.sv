@@ -58,18 +58,10 @@ module vae_evb_apb
 
   evb_decode_t decode_nxt;
   evb_decode_t decode_r;
-  evb_decode_t decode_load;
-  logic setup;
-  logic access;
-  logic shadow_write;
-  logic stall;
-  logic error;
-  logic complete;
+  logic decode_error;
+  logic shadow_target;
   logic write;
-  logic ready_q;
-  logic [1:0] mismatch;
   logic [WORD_W-1:0] read_nxt;
-  logic [WORD_W-1:0] read_r;
   logic [PAGE_W-1:0] page;
   logic [7:0] offset;
   logic [MOD_W-1:0] read_module;
@@ -82,9 +74,8 @@ module vae_evb_apb
     logic read_only;
 
     decode_nxt = '0;
-    decode_nxt.valid = 1'b1;
-    decode_nxt.write = i_pwrite;
     decode_nxt.target = REG_ZERO;
+    decode_error = 1'b0;
     read_only = 1'b1;
 
     if (page == '0) begin
@@ -136,7 +127,7 @@ module vae_evb_apb
             decode_nxt.target = REG_GLOBAL_COUNTER;
             decode_nxt.index  = INDEX_W'((offset - OFFSET_GLOBAL_COUNTER) >> 2);
           end else begin
-            decode_nxt.error = 1'b1;
+            decode_error = 1'b1;
           end
         end
       endcase
@@ -160,13 +151,13 @@ module vae_evb_apb
         decode_nxt.target = REG_MODULE_COUNTER;
         decode_nxt.index  = INDEX_W'((offset - OFFSET_MODULE_COUNTER) >> 2);
       end else begin
-        decode_nxt.error = 1'b1;
+        decode_error = 1'b1;
       end
     end else begin
-      decode_nxt.error = 1'b1;
+      decode_error = 1'b1;
     end
 
-    if (i_pwrite && read_only) decode_nxt.error = 1'b1;
+    if (i_pwrite && read_only) decode_error = 1'b1;
 
     // field ranges
     // APB holds PWDATA from the setup phase on, so the checks are made here and registered.
@@ -174,19 +165,18 @@ module vae_evb_apb
       case (decode_nxt.target)
         REG_MODE:
         if (i_pwdata[1:0] == 2'd3 || i_pwdata[MODE_DELAY_LSB+:DELAY_W] > DELAY_W'(DELAY_MAX))
-          decode_nxt.error = 1'b1;
+          decode_error = 1'b1;
         REG_G_L1_LATENCY:
         if (i_pwdata[L1_LAT_W-1:0] < L1_LAT_W'(L1_LAT_MIN)
             || i_pwdata[L1_LAT_W-1:0] > L1_LAT_W'(L1_LAT_MAX))
-          decode_nxt.error = 1'b1;
-        REG_G_BUSY: if (i_pwdata[BUSY_W-1:0] > BUSY_W'(EVENTS)) decode_nxt.error = 1'b1;
+          decode_error = 1'b1;
+        REG_G_BUSY: if (i_pwdata[BUSY_W-1:0] > BUSY_W'(EVENTS)) decode_error = 1'b1;
         default: ;
       endcase
     end
   end
 
   // READ DATA
-  // Sampled in the setup phase, so every read completes in its first access cycle.
   assign read_module = decode_nxt.module_index < MOD_W'(N_MODULES) ? decode_nxt.module_index : '0;
 
   always_comb begin
@@ -226,66 +216,41 @@ module vae_evb_apb
       REG_MODULE_COUNTER: read_nxt = WORD_W'(i_mod_counters[read_module][decode_nxt.index[1:0]]);
       default: ;
     endcase
-    if (decode_nxt.error) read_nxt = '0;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) read_r <= '0;
-    else if (setup) read_r <= read_nxt;
-  end
-
-  // TRANSFER STATE
-  assign setup  = i_rst_n && i_psel && !i_penable;
-  assign access = i_psel && i_penable && decode_r.valid;
-
-  assign error  = decode_r.error || (decode_r.target == REG_APPLY && decode_r.write && i_pending);
-
+  // HANDSHAKE
   always_comb begin
     case (decode_r.target)
       REG_G_L1_LATENCY, REG_G_BCR, REG_G_LINK, REG_G_BUSY, REG_MODE, REG_THRESHOLD:
-      shadow_write = decode_r.write && !decode_r.error;
-      default: shadow_write = 1'b0;
+      shadow_target = 1'b1;
+      default: shadow_target = 1'b0;
     endcase
   end
 
-  assign stall = shadow_write && i_stall;
-  assign complete = ready_q && access && !stall;
-  assign write = complete && decode_r.write && !error;
-
-  always_comb begin
-    decode_load = decode_r;
-    if (complete) decode_load.valid = 1'b0;
-    if (setup) decode_load = decode_nxt;
-  end
-
-  vae_tmr_reg #(
-      .WIDTH($bits(evb_decode_t))
-  ) u_decode (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_load    (1'b1),
-      .i_d       (decode_load),
-      .o_q       (decode_r),
-      .o_mismatch(mismatch[0])
+  vae_apb_completer #(
+      .DECODE_W($bits(evb_decode_t)),
+      .ADDR_W  ($bits(i_paddr)),
+      .DATA_W  (WORD_W)
+  ) u_completer (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_psel        (i_psel),
+      .i_penable     (i_penable),
+      .i_pwrite      (i_pwrite),
+      .i_paddr       (i_paddr),
+      .i_pwdata      (i_pwdata),
+      .o_prdata      (o_prdata),
+      .o_pready      (o_pready),
+      .o_pslverr     (o_pslverr),
+      .i_decode      (decode_nxt),
+      .i_decode_error(decode_error),
+      .i_read_data   (read_nxt),
+      .o_decode      (decode_r),
+      .i_stall       (shadow_target && i_stall),
+      .i_write_error (decode_r.target == REG_APPLY && i_pending),
+      .o_write       (write),
+      .o_mismatch    (o_mismatch)
   );
-
-  // PREADY may follow PSEL and PENABLE within the access cycle, but never the reset pin. It drops
-  // from the cycle after the first reset edge and stays low in the first cycle after reset.
-  vae_tmr_reg #(
-      .WIDTH(1)
-  ) u_ready (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_load    (1'b1),
-      .i_d       (1'b1),
-      .o_q       (ready_q),
-      .o_mismatch(mismatch[1])
-  );
-
-  assign o_pready   = ready_q && !(access && stall);
-  assign o_pslverr  = complete && error;
-  assign o_prdata   = read_r;
-  assign o_mismatch = |mismatch;
 
   // WRITE STROBES
   always_comb begin
@@ -311,30 +276,16 @@ module vae_evb_apb
   assign o_irq_enable_write = write && decode_r.target == REG_IRQ_ENABLE;
 
   // ASSERTIONS
-  a_access_after_setup :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup |=> i_psel && i_penable);
-  a_stable_transfer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) setup || (access && stall) |=> $stable(
-      i_paddr
-  ) && $stable(
-      i_pwrite
-  ) && $stable(
-      i_pwdata
-  ));
   a_error_no_action :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_pslverr |-> !o_apply && !o_clear && o_realign == '0 && o_irq_w1c == '0
       && !o_irq_enable_write && o_write_mode == '0 && o_write_threshold == '0);
-  a_error_no_stall :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      access && (decode_r.error || !decode_r.write) |-> o_pready);
   a_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {o_write_l1_latency, o_write_bcr, o_write_link, o_write_busy, o_write_mode, o_write_threshold}
   ));
   a_index_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      decode_r.valid && !decode_r.error && decode_r.target == REG_THRESHOLD
-      |-> decode_r.index < INDEX_W'(THRESHOLD_WORDS));
+      decode_r.target == REG_THRESHOLD |-> decode_r.index < INDEX_W'(THRESHOLD_WORDS));
 
 endmodule

@@ -208,7 +208,5 @@ module vae_evb_cfg
   ) || o_threshold != $past(
       o_threshold
   )) |-> !i_run || i_phase == '0);
-  a_pready_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n ##1 !i_rst_n |-> !o_pready);
 
 endmodule

@@ -78,11 +78,8 @@ package vae_evb_cfg_pkg;
     REG_MODULE_COUNTER
   } evb_target_e;
 
-  // decoded transfer, held from the setup phase to the end of the access phase
+  // decoded register, held from the setup phase to the end of the access phase
   typedef struct packed {
-    logic valid;
-    logic write;
-    logic error;
     evb_target_e target;
     logic [MOD_W-1:0] module_index;
     logic [INDEX_W-1:0] index;  // threshold word or counter

@@ -12,6 +12,7 @@ SOURCES=(
   "${RTL}/evb/vae_evb_pkg.sv"
   "${RTL}/common/vae_tmr_vote.sv"
   "${RTL}/common/vae_tmr_reg.sv"
+  "${RTL}/common/vae_apb_completer.sv"
   "${RTL}/evb/vae_evb_cfg_pkg.sv"
   "${RTL}/evb/vae_evb_apb.sv"
   "${RTL}/evb/vae_evb_settings.sv"

@@ -694,7 +694,7 @@ module tb_evb_cfg;
         inject_glob = 1'b1;
       end
       1: begin
-        dut.u_apb.u_decode.copy_r[2][bit_index%8] ^= 1'b1;
+        dut.u_apb.u_completer.u_decode.copy_r[2][bit_index%8] ^= 1'b1;
         inject_glob = 1'b1;
       end
       2: begin
