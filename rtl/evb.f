@@ -8,6 +8,8 @@ common/vae_secded_dec.sv
 common/vae_ram_1rw.sv
 common/vae_timer.sv
 common/vae_apb_completer.sv
+common/vae_ctr_bank.sv
+common/vae_status_bank.sv
 input/vae_aligner.sv
 evb/vae_evb_input.sv
 evb/vae_evb_ring.sv

@@ -44,7 +44,6 @@ package vae_evb_cfg_pkg;
   parameter int unsigned MODE_DELAY_LSB = 4;
   parameter int unsigned LINK_UNLOCK_LSB = 4;
   parameter int unsigned IRQ_GLOBAL_W = EIRQ_SEU + 1;
-  parameter int unsigned IRQ_MODULE_W = 3;  // lock loss, CRC error, BX mismatch
 
   // APPLY
   parameter int unsigned APPLY_LEAD = 3;

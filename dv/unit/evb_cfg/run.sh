@@ -13,6 +13,8 @@ SOURCES=(
   "${RTL}/common/vae_tmr_vote.sv"
   "${RTL}/common/vae_tmr_reg.sv"
   "${RTL}/common/vae_apb_completer.sv"
+  "${RTL}/common/vae_ctr_bank.sv"
+  "${RTL}/common/vae_status_bank.sv"
   "${RTL}/evb/vae_evb_cfg_pkg.sv"
   "${RTL}/evb/vae_evb_apb.sv"
   "${RTL}/evb/vae_evb_settings.sv"

@@ -698,11 +698,11 @@ module tb_evb_cfg;
         inject_glob = 1'b1;
       end
       2: begin
-        dut.u_counters.g_global[3].u_count.copy_r[0][bit_index%16] ^= 1'b1;
+        dut.u_counters.u_counter_bank.g_counter[N_MODULES*MODULE_COUNTERS+3].u_count.copy_r[0][bit_index%16] ^= 1'b1;
         inject_glob = 1'b1;
       end
       3: begin
-        dut.u_counters.u_irq_enable.copy_r[1][bit_index%32] ^= 1'b1;
+        dut.u_counters.u_status_bank.u_enable.copy_r[1][bit_index%32] ^= 1'b1;
         inject_glob = 1'b1;
       end
       4: begin
