@@ -10,6 +10,7 @@ common/vae_timer.sv
 common/vae_apb_completer.sv
 common/vae_ctr_bank.sv
 common/vae_status_bank.sv
+common/vae_apply_control.sv
 input/vae_aligner.sv
 evb/vae_evb_input.sv
 evb/vae_evb_ring.sv

@@ -47,7 +47,6 @@ package vae_evb_cfg_pkg;
 
   // APPLY
   parameter int unsigned APPLY_LEAD = 3;
-  parameter int unsigned LEAD_W = 2;
 
   // register addressed by an APB transfer
   typedef enum logic [4:0] {
@@ -83,12 +82,6 @@ package vae_evb_cfg_pkg;
     logic [MOD_W-1:0] module_index;
     logic [INDEX_W-1:0] index;  // threshold word or counter
   } evb_decode_t;
-
-  // apply control
-  typedef struct packed {
-    logic pending;
-    logic [LEAD_W-1:0] lead;  // cycles left before a boundary may take the apply
-  } evb_apply_t;
 
   // REGISTER WORDS
   function automatic logic [WORD_W-1:0] mode_word(input evb_mod_cfg_t cfg);

@@ -32,39 +32,22 @@ module vae_evb_settings
 
   localparam evb_glob_cfg_t GLOB_RESET = glob_cfg_reset(BUSY_W'(EVENTS));
 
-  // The access cycle of the APPLY write is the first of the lead, so the count starts one short.
-  localparam logic [LEAD_W-1:0] LEAD_START = LEAD_W'(APPLY_LEAD - 1);
-
-  evb_apply_t apply_r;
-  evb_apply_t apply_nxt;
   evb_glob_cfg_t active_r;
-  logic boundary;
   logic load;
   logic [5:0] mismatch;
 
   // APPLY CONTROL
   // Every cycle of a stopped timer counts as a boundary, and a relock boundary shows as phase 0.
-  assign boundary = !i_run || i_phase == '0;
-  assign load = apply_r.pending && apply_r.lead == '0 && boundary;
-
-  always_comb begin
-    apply_nxt = apply_r;
-    if (apply_r.pending && apply_r.lead != '0) apply_nxt.lead = apply_r.lead - 1'b1;
-    if (load) apply_nxt.pending = 1'b0;
-    if (i_apply) begin
-      apply_nxt.pending = 1'b1;
-      apply_nxt.lead = LEAD_START;
-    end
-  end
-
-  vae_tmr_reg #(
-      .WIDTH($bits(evb_apply_t))
+  vae_apply_control #(
+      .LEAD(APPLY_LEAD)
   ) u_apply (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_load    (1'b1),
-      .i_d       (apply_nxt),
-      .o_q       (apply_r),
+      .i_boundary(!i_run || i_phase == '0),
+      .i_apply   (i_apply),
+      .o_load    (load),
+      .o_pending (o_pending),
+      .o_stall   (o_stall),
       .o_mismatch(mismatch[0])
   );
 
@@ -134,20 +117,12 @@ module vae_evb_settings
   // The new values show in the apply boundary itself, ahead of the register that loads at its end.
   assign o_active = load ? o_shadow : active_r;
   assign o_load = load;
-  assign o_pending = apply_r.pending && !load;
-  assign o_stall = apply_r.pending;
   assign o_mismatch = |mismatch;
 
   // ASSERTIONS
-  a_load_at_boundary :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> boundary);
-  a_lead :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apply |=> !load ##1 !load);
   a_no_shadow_write_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      apply_r.pending |-> !(i_write_l1_latency || i_write_bcr || i_write_link || i_write_busy));
-  a_apply_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apply |-> !o_pending);
+      o_stall |-> !(i_write_l1_latency || i_write_bcr || i_write_link || i_write_busy));
   a_active_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !load |=> $stable(active_r));
   a_latency_range :

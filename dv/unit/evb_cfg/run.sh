@@ -15,6 +15,7 @@ SOURCES=(
   "${RTL}/common/vae_apb_completer.sv"
   "${RTL}/common/vae_ctr_bank.sv"
   "${RTL}/common/vae_status_bank.sv"
+  "${RTL}/common/vae_apply_control.sv"
   "${RTL}/evb/vae_evb_cfg_pkg.sv"
   "${RTL}/evb/vae_evb_apb.sv"
   "${RTL}/evb/vae_evb_settings.sv"

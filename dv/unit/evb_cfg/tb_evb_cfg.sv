@@ -718,7 +718,7 @@ module tb_evb_cfg;
         inject_mod[N_MODULES-1] = 1'b1;
       end
       default: begin
-        dut.u_settings.u_apply.copy_r[0][bit_index%3] ^= 1'b1;
+        dut.u_settings.u_apply.u_state.copy_r[0][bit_index%3] ^= 1'b1;
         inject_glob = 1'b1;
       end
     endcase
