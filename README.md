@@ -57,7 +57,7 @@ The ports and registers are specified in the [Veronica-AE interface specificatio
 ## Release 1.0
 
 This README describes release 1.0 of the concentrator (2026-12-21).
-Its RTL is the RTL of commit 7cc1ffd. The later commits leave every concentrator RTL file unchanged and add the event buffer (its own RTL, the one-port RAM wrapper and one lint waiver), and they change the model, the testbenches, the sched_alloc layout wrapper and the documents.
+Its RTL is the RTL of commit 7cc1ffd. The later commits leave every concentrator RTL file unchanged and add the event buffer (its own RTL, the one-port RAM wrapper, four shared register modules and one lint waiver), and they change the model, the testbenches, the sched_alloc layout wrapper and the documents.
 The figures are in the results table under Measured results, each with the make target that measured it.
 
 The release passed:
@@ -83,7 +83,7 @@ The release did not pass:
 The test command is `make ci`. It runs `lint`, `elab`, the model tests, the unit scripts, the top-level cases of both blocks, the proofs and the mutants side by side under one `make -j$(JOBS)`, and then `coverage` once all of them have passed.
 Each runner takes the slots of its further jobs from make's job server, so together they stay at `JOBS` slots (default `nproc`), and a failing check does not stop the others.
 `.ci/run` installs the Python packages (numpy, pytest, onnx, onnxruntime) into a virtual environment and runs it.
-One run of `.ci/run` on a clean clone of commit 5d6af9d with an empty HOME passed in 20.0 minutes on the otherwise idle 8-core machine with `JOBS` at its default of 8: 162 model tests, 14 unit scripts, 71 concentrator and 58 event buffer top-level cases, 10 proofs and 38 mutants killed. The concentrator's RTL has 100.0% of 1,220 lines and 100.0% of 1,178 branches covered with 24 of 24 cover points hit, and the event buffer's 100.0% of 648 lines and 99.9% of 770 branches with 45 of 45. The run took 151 CPU minutes (755% of one core). The later commits change documents only.
+One run of `.ci/run` on a clean clone of commit 5d6af9d with an empty HOME passed in 20.0 minutes on the otherwise idle 8-core machine with `JOBS` at its default of 8: 162 model tests, 14 unit scripts, 71 concentrator and 58 event buffer top-level cases, 10 proofs and 38 mutants killed. The concentrator's RTL has 100.0% of 1,220 lines and 100.0% of 1,178 branches covered with 24 of 24 cover points hit, and the event buffer's 100.0% of 648 lines and 99.9% of 770 branches with 45 of 45. The run took 151 CPU minutes (755% of one core). The later commits change documents only, apart from the move of parts of the event buffer's register unit into the shared register modules, which was checked with `make lint`, `make elab`, the event buffer's register unit script, its 58 cases and its coverage, but not with a full `make ci`.
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices and Bitwuzla, Verible, and Python 3.11 must be on PATH.
 
 The top-level cases share one pool of `JOBS` slots (default `nproc`), and each case starts as soon as its stimulus and its build are ready.
@@ -287,6 +287,25 @@ The ports, registers, packet format and timing are specified in the [event buffe
 `make ci` runs the event buffer's lint, elab, unit scripts, top-level cases, proofs, mutants and coverage beside the concentrator's.
 `make synth BLOCK=evb` synthesizes it with its macros in build/synth_evb.
 
+### Shared register modules
+
+The event buffer's APB handshake, counters, interrupt status and apply request are built from four modules in rtl/common, which a later block with its own register map can use as they are.
+Each keeps its state in vae_tmr_reg instances and gives one mismatch output for the block's SEU counter.
+The concentrator keeps its own versions in vae_apb and vae_health, because its RTL stays unchanged after the release.
+
+| module | parameters | the block gives | the block gets |
+|---|---|---|---|
+| vae_apb_completer | DECODE_W, ADDR_W, DATA_W | the APB inputs, its decode word, a decode error and the read word in the setup phase, and a stall and a write refusal in the access phase | PREADY, PSLVERR, PRDATA, the held decode word and the write strobe |
+| vae_ctr_bank | COUNTERS, COUNTER_W, STEP_W | an increment per counter and the clear | the saturating counts |
+| vae_status_bank | STATUS_W, STATUS_MASK | the set bits, the write-one-to-clear bits and the enable write | the status and enable words and `o_irq` |
+| vae_apply_control | LEAD | the apply strobe and the boundary | the load strobe, the pending flag and the stall of shadow writes |
+
+- A read and a transfer with a decode error complete in their first access cycle. A write without a decode error waits while the block holds the stall, and ends with PSLVERR if the block refuses it.
+- PRDATA is sampled in the setup phase and reads zero after a decode error.
+- A status bit that is set and cleared in the same cycle stays set. Only the bits of STATUS_MASK are stored.
+- `o_irq` follows the status and enable words of the cycle before and is low in the first cycle after reset.
+- The load comes at the first boundary that is at least LEAD cycles after the cycle of the apply strobe.
+
 ### Event buffer results
 
 Each figure was measured by the make target in its row on the default build (N_MODULES 3, EVENTS 32) unless the row says otherwise.
@@ -302,7 +321,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | unit testbenches (ring with input and timer, trigger, copy, store with readout, registers) | pass | 5 of 5 | `make test` |
 | proofs: queue order, accepted plus missed equals valid, the copy reads the right row, no read before the copy is complete, the stream holds while stalled | all pass, depth stated | 3 proofs with 4 tasks pass, all complete at small sizes ([Proofs](doc/formal.rst)) | `make formal` |
 | mutants of the event buffer's units | at least 10 | 11 drawn, 11 killed (M32 to M42 in dv/mutants/mutants.tsv) | `make mutants` |
-| RTL line and branch coverage over the event buffer's cases (evb:long_100k runs without coverage) | >= 90% | 100.0% of 648 lines, 99.9% of 770 branches (28 excluded lines, 26 of them in constant functions and 2 unreachable array-bound clamps, each with its reason in dv/coverage_exclusions.txt); the branch not taken is the saturation of the shared aligner's good-frame streak, which the concentrator's cases take | `make coverage` |
+| RTL line and branch coverage over the event buffer's cases (evb:long_100k runs without coverage) | >= 90% | 100.0% of 638 lines, 99.9% of 754 branches (28 excluded lines, 26 of them in constant functions and 2 unreachable array-bound clamps, each with its reason in dv/coverage_exclusions.txt); the branch not taken is the saturation of the shared aligner's good-frame streak, which the concentrator's cases take | `make coverage` |
 | test plan cover points hit | all | 45 of 45 | `make coverage` |
 | setup slack at 2778 ps at WC, before placement | >= 0 | +649.6 ps, 0 failing endpoints, worst from `i_mod_data` into the input unit's capture registers | `make synth BLOCK=evb` |
 | hold slack at BC, before clock-tree synthesis | >= 0 | -20.9 ps on 320 endpoints, all of them data pins of the store macros (`target:evb-synth-hold`) | `make synth BLOCK=evb` |
