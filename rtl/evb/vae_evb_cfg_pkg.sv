@@ -44,11 +44,9 @@ package vae_evb_cfg_pkg;
   parameter int unsigned MODE_DELAY_LSB = 4;
   parameter int unsigned LINK_UNLOCK_LSB = 4;
   parameter int unsigned IRQ_GLOBAL_W = EIRQ_SEU + 1;
-  parameter int unsigned IRQ_MODULE_W = 3;  // lock loss, CRC error, BX mismatch
 
   // APPLY
   parameter int unsigned APPLY_LEAD = 3;
-  parameter int unsigned LEAD_W = 2;
 
   // register addressed by an APB transfer
   typedef enum logic [4:0] {
@@ -78,21 +76,12 @@ package vae_evb_cfg_pkg;
     REG_MODULE_COUNTER
   } evb_target_e;
 
-  // decoded transfer, held from the setup phase to the end of the access phase
+  // decoded register, held from the setup phase to the end of the access phase
   typedef struct packed {
-    logic valid;
-    logic write;
-    logic error;
     evb_target_e target;
     logic [MOD_W-1:0] module_index;
     logic [INDEX_W-1:0] index;  // threshold word or counter
   } evb_decode_t;
-
-  // apply control
-  typedef struct packed {
-    logic pending;
-    logic [LEAD_W-1:0] lead;  // cycles left before a boundary may take the apply
-  } evb_apply_t;
 
   // REGISTER WORDS
   function automatic logic [WORD_W-1:0] mode_word(input evb_mod_cfg_t cfg);

@@ -694,15 +694,15 @@ module tb_evb_cfg;
         inject_glob = 1'b1;
       end
       1: begin
-        dut.u_apb.u_decode.copy_r[2][bit_index%8] ^= 1'b1;
+        dut.u_apb.u_completer.u_decode.copy_r[2][bit_index%8] ^= 1'b1;
         inject_glob = 1'b1;
       end
       2: begin
-        dut.u_counters.g_global[3].u_count.copy_r[0][bit_index%16] ^= 1'b1;
+        dut.u_counters.u_counter_bank.g_counter[N_MODULES*MODULE_COUNTERS+3].u_count.copy_r[0][bit_index%16] ^= 1'b1;
         inject_glob = 1'b1;
       end
       3: begin
-        dut.u_counters.u_irq_enable.copy_r[1][bit_index%32] ^= 1'b1;
+        dut.u_counters.u_status_bank.u_enable.copy_r[1][bit_index%32] ^= 1'b1;
         inject_glob = 1'b1;
       end
       4: begin
@@ -718,7 +718,7 @@ module tb_evb_cfg;
         inject_mod[N_MODULES-1] = 1'b1;
       end
       default: begin
-        dut.u_settings.u_apply.copy_r[0][bit_index%3] ^= 1'b1;
+        dut.u_settings.u_apply.u_state.copy_r[0][bit_index%3] ^= 1'b1;
         inject_glob = 1'b1;
       end
     endcase
