@@ -109,6 +109,12 @@ UNIT_PARAMS_evb_pack = N_MODULES 1
 UNIT_PARAMS_evb_cfg = N_MODULES 1 EVENTS 4
 # The ring's macros are 166.6 um tall, which the default die would not hold.
 UNIT_CORE_UTILIZATION_evb_ring = 25
+# A macro's clock pin sits behind the clock tree and asks for 50 ps of hold on its data pins, so
+# an input that reaches them through a few gates is repaired with 30 ps to spare. Routing took
+# back 15 ps from a repair without that margin in the first ring run.
+ifneq ($(EVB_UNIT),)
+export HOLD_SLACK_MARGIN = 30
+endif
 
 UNIT_PARAMS_cfg_wbank_group = BASE 0 WORDS 48
 

@@ -37,6 +37,23 @@ EVB_UNITS = {
     "evb_cfg": (2, "unit:evb_cfg", ["vae_evb_cfg*.sv"]),
 }
 
+# second draw of the event buffer, 19 lines so that the block has 30, over its files below rtl/
+# (the copy's zero suppression and CRC, the register unit's parts and the shared register pieces
+# it uses); rows whose lines the later RTL removed get their replacements from the same unit
+EVB_UNITS_SECOND = {
+    "evb_input": (1, "unit:evb_ring", ["evb/vae_evb_input.sv"]),
+    "evb_ring": (3, "unit:evb_ring", ["evb/vae_evb_ring.sv"]),
+    "evb_trigger": (3, "unit:evb_trigger", ["evb/vae_evb_trigger.sv"]),
+    "evb_pack": (4, "unit:evb_pack", ["evb/vae_evb_pack.sv", "evb/vae_evb_zs.sv",
+                                      "evb/vae_evb_crc.sv"]),
+    "evb_readout": (3, "unit:evb_readout", ["evb/vae_evb_store.sv", "evb/vae_evb_readout.sv"]),
+    "evb_cfg": (5, "unit:evb_cfg", ["evb/vae_evb_cfg*.sv", "evb/vae_evb_apb.sv",
+                                    "evb/vae_evb_settings.sv", "evb/vae_evb_mod_settings.sv",
+                                    "evb/vae_evb_counters.sv", "common/vae_apb_completer.sv",
+                                    "common/vae_ctr_bank.sv", "common/vae_status_bank.sv",
+                                    "common/vae_apply_control.sv"]),
+}
+
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
     ("eq-ne", r"==", "!="),
@@ -66,16 +83,19 @@ CONTROL = re.compile(r"state|valid|ptr|pointer|count|phase|crossing|deficit|turn
                      r"alloc|sel|slot|cycle|mismatch|error|err|ready|write|read|we\b|addr", re.I)
 
 
-def unit_files(unit):
+def unit_files(unit, second=False):
+    if second:
+        return sorted({path for pattern in EVB_UNITS_SECOND[unit][2]
+                       for path in (ROOT / "rtl").glob(pattern)})
     if unit in EVB_UNITS:
         return sorted({path for pattern in EVB_UNITS[unit][2]
                        for path in (ROOT / "rtl" / "evb").glob(pattern)})
     return sorted((ROOT / "rtl" / unit).glob("*.sv"))
 
 
-def candidates(unit):
+def candidates(unit, second=False):
     rows = []
-    for path in unit_files(unit):
+    for path in unit_files(unit, second):
         if path.name in ("vae_pkg.sv", "vae_evb_pkg.sv"):
             continue
         in_assert_block = False
@@ -114,9 +134,16 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--add", action="store_true", help="append a further draw to the existing table")
     parser.add_argument("--evb", action="store_true", help="draw the event buffer units")
+    parser.add_argument("--evb-second", action="store_true",
+                        help="the event buffer's second draw, with the replacements given")
+    parser.add_argument("--replace", action="append", default=[], metavar="UNIT",
+                        help="add one replacement line in UNIT (once per removed row)")
     args = parser.parse_args()
     draw_units = ({unit: (share, test) for unit, (share, test, _) in EVB_UNITS.items()}
                   if args.evb else UNITS)
+    if args.evb_second:
+        draw_units = {unit: (share + args.replace.count(unit), test)
+                      for unit, (share, test, _) in EVB_UNITS_SECOND.items()}
     existing = []
     if TABLE.exists():
         if not args.add:
@@ -129,9 +156,10 @@ def main():
     rows = list(existing)
     want_control = True
     for unit, (share, test) in draw_units.items():
-        pool = [row for row in candidates(unit) if (row[0], row[1]) not in taken]
-        control = shuffled([row for row in pool if row[2] == "control"], unit + " control")
-        data = shuffled([row for row in pool if row[2] == "data"], unit + " data")
+        pool = [row for row in candidates(unit, args.evb_second) if (row[0], row[1]) not in taken]
+        tag = unit + (" second" if args.evb_second else "")
+        control = shuffled([row for row in pool if row[2] == "control"], tag + " control")
+        data = shuffled([row for row in pool if row[2] == "data"], tag + " data")
         picked = []
         while len(picked) < share and (control or data):
             source = control if (want_control and control) or not data else data
