@@ -408,9 +408,10 @@ module tb_evb_readout;
       error($sformatf(
             "received packet %0d word %0d: %h last %b", packet.id, receive_index, ro_data, ro_last
             ));
+    // a lone packet's first word is on the port three cycles after it counts as stored
     if (receive_index == 0 && packet.lone) begin
       lone_checked++;
-      if (cycle != packet.p1 + 21 + packet.rows)
+      if (cycle != packet.p1 + int'(T_STORE_WRITE) + 3 + packet.rows)
         error($sformatf(
               "packet %0d first word in cycle %0d, P1 %0d, rows %0d",
               packet.id,
