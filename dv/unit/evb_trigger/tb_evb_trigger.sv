@@ -6,6 +6,8 @@ module tb_evb_trigger;
   parameter int unsigned EVENTS = 32;
   localparam int unsigned CYCLES = 150000;
   localparam int unsigned TARGETS = 10 + EVENTS;
+  localparam longint FLOOD_AT = CYCLES / 2;
+  localparam int FLOOD_CYCLES = 4000;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -132,6 +134,7 @@ module tb_evb_trigger;
   int l1a_rate = 20;  // per mille
   int free_rate = 500;
   int stall_left = 0;
+  int flood_left = 0;
   bit checking = 0;
   bit upset_now = 0;
 
@@ -221,7 +224,7 @@ module tb_evb_trigger;
   task automatic drive_first();
     int choice;
     // reset now and then, and a timer that waits for its first strobe after it
-    if ($urandom_range(29999) == 0 && checking) begin
+    if ($urandom_range(29999) == 0 && checking && flood_left == 0) begin
       rst_n = 1'b0;
       n_resets++;
     end else if (!rst_n && cycle > 3 && $urandom_range(1) == 0) begin
@@ -240,7 +243,7 @@ module tb_evb_trigger;
         default: l1a_rate = 400;
       endcase
     end
-    l1a = $urandom_range(999) < l1a_rate;
+    l1a = $urandom_range(999) < (flood_left > 0 ? 400 : l1a_rate);
 
     upset_now = 1'b0;
     if ($urandom_range(399) == 0) begin
@@ -279,6 +282,13 @@ module tb_evb_trigger;
       void'(jobs.pop_front());
     end
 
+    // A planned stall under a flood of L1As fills the store and saturates the miss field, which
+    // the random stalls reach on some seeds only.
+    if (cycle == FLOOD_AT) begin
+      flood_left = FLOOD_CYCLES;
+      stall_left = FLOOD_CYCLES;
+    end
+    if (flood_left > 0) flood_left--;
     if (stall_left > 0) stall_left--;
     else if ($urandom_range(4999) == 0) stall_left = $urandom_range(500, 4000);
     if ($urandom_range(2999) == 0) free_rate = $urandom_range(3) == 0 ? 20 : 500;
