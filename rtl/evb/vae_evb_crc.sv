@@ -10,7 +10,7 @@ module vae_evb_crc
     input  logic                                i_load,
     input  logic [  EVB_SLOT_W-1:0]             i_slot,
     input  logic [    LENGTH_W-1:0]             i_length,
-    input  logic [  DATA_WORDS-1:0][WORD_W-1:0] i_words,        // zero from the trailer on
+    input  logic [  DATA_WORDS-1:0][WORD_W-1:0] i_words,        // held through the row fetches
     output logic                                o_st_we,
     output logic [  EVB_SLOT_W-1:0]             o_st_slot,
     output logic [ STORE_ROW_W-1:0]             o_st_row,
@@ -96,13 +96,6 @@ module vae_evb_crc
   localparam logic [STORE_MACROS:0][WORD_W-1:0][WORD_W-1:0] FORWARD = word_steps(1'b0);
   localparam logic [STORE_MACROS:0][WORD_W-1:0][WORD_W-1:0] BACKWARD = word_steps(1'b1);
 
-  // PACKET BUFFER
-  logic [DATA_WORDS-1:0][WORD_W-1:0] buffer_r;
-
-  always_ff @(posedge i_clk) begin
-    if (i_load) buffer_r <= i_words;
-  end
-
   // ROW FETCH
   logic fetch_active;
   logic [STORE_ROW_W-1:0] fetch_row;
@@ -156,7 +149,9 @@ module vae_evb_crc
   logic [STORE_MACROS-1:0][WORD_W-1:0] row_words;
   logic [WORD_W-1:0] row_crc;
 
-  assign padded = (BUFFER_WORDS * WORD_W)'(buffer_r);
+  // The packet stays on i_words from the cycle after the load until its last row is fetched, and
+  // the words of its rows are zero from the trailer on. Rows after the last are never fetched.
+  assign padded = (BUFFER_WORDS * WORD_W)'(i_words);
   assign row_words = padded[32'(fetch_row)*STORE_MACROS+:STORE_MACROS];
 
   // register step of the whole row from zero, trailing empty words included

@@ -46,7 +46,7 @@ package vae_evb_pkg;
   parameter int unsigned T_RING_READ = 4;
   parameter int unsigned T_BX_READ = 8;
   parameter int unsigned T_RESULT = 10;
-  parameter int unsigned T_STORE_WRITE = 18;
+  parameter int unsigned T_STORE_WRITE = 20;
 
   // PACKET FORMAT
   parameter logic [7:0] EVENT_MARKER = 8'hEB;

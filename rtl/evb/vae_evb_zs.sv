@@ -1,9 +1,8 @@
-// Zero suppression and subpacket words of one module.
+// Zero suppression and subpacket words, one module per cycle.
 module vae_evb_zs
   import vae_pkg::*;
   import vae_evb_pkg::*;
 #(
-    parameter  int unsigned MODULE    = 0,
     localparam int unsigned STAGES    = 4,
     localparam int unsigned SUB_WORDS = 1 + BITMAP_WORDS + CODE_WORDS,
     localparam int unsigned SUB_LEN_W = $clog2(SUB_WORDS + 1)
@@ -11,6 +10,7 @@ module vae_evb_zs
     input  logic                                        i_clk,
     input  logic                                        i_rst_n,
     input  logic            [   STAGES-1:0]             i_load,       // stage valids
+    input  logic            [    MOD_W-1:0]             i_module,
     input  logic                                        i_active,     // mode not off, not cut
     input  logic                                        i_raw,
     input  evb_thresholds_t                             i_threshold,
@@ -49,7 +49,7 @@ module vae_evb_zs
   always_comb begin
     header = '0;
     if (i_active) begin
-      header = (WORD_W'(MODULE) << SH_MODULE_LSB) | (WORD_W'(i_result.frame_bx) << SH_BX_LSB)
+      header = (WORD_W'(i_module) << SH_MODULE_LSB) | (WORD_W'(i_result.frame_bx) << SH_BX_LSB)
           | (WORD_W'(i_raw ? EVB_RAW : EVB_ZS) << SH_MODE_LSB) | WORD_W'(i_result.flags);
     end
   end

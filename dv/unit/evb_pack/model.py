@@ -15,7 +15,7 @@ WORD_MASK = 0xFFFFFFFF
 # spacing of copy starts after a copy that reads the ring, and the results latency
 COPY_SPACING = 9
 T_RESULT = 10
-T_STORE_WRITE = 18
+T_STORE_WRITE = 20
 
 
 class Module:
@@ -156,10 +156,10 @@ def random_event(rng, start, cut=False, before=False, modes=None, flags=None, fu
 
 def next_start(rng, events, low=None, high=None):
     """Cut and before-start copies may be followed 1 to 8 cycles later, as after a relock. The
-    next start takes the settings slot of the copy two back, which must have its results first."""
+    ring has two copies in flight, so the copy two back must have its results first."""
     event = events[-1]
     least = 1 if event.cut or event.before else COPY_SPACING
-    if len(events) > 1 and not events[-2].cut:
+    if len(events) > 1:
         least = max(least, events[-2].start + T_RESULT - event.start)
     low = least if low is None else max(low, least)
     high = max(low, high if high is not None else low + 12)
@@ -216,6 +216,18 @@ def generate(case, seed):
             events.append(random_event(rng, start + 1 + i % 8, cut=kind == 1, before=kind == 2,
                                        modes=modes, flags=flags, full=kind == 3))
             start = next_start(rng, events, low=COPY_SPACING)
+    elif case == "slots":
+        # a copy with cell data, a cut or before-start copy at its next boundary and a copy with
+        # cell data 1 to 8 cycles after that, so a start lands on P1 + 10 to P1 + 17 of the first
+        for i in range(200):
+            events.append(random_event(rng, start, modes=[ZS] * MAX_MODULES,
+                                       flags=[0] * MAX_MODULES))
+            events.append(random_event(rng, start + COPY_SPACING, cut=i % 2 == 0,
+                                       before=i % 2 == 1))
+            modes = [rng.choice([RAW, ZS]) for _ in range(MAX_MODULES)]
+            events.append(random_event(rng, start + COPY_SPACING + 1 + (i // 2) % 8, modes=modes,
+                                       flags=[0] * MAX_MODULES))
+            start = next_start(rng, events)
     else:
         raise SystemExit(f"unknown case {case}")
     return events

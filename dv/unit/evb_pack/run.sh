@@ -59,6 +59,7 @@ run_case() {
 }
 
 build 3
+build 2
 build 1
 
 run_case 3 random 1 0
@@ -71,10 +72,17 @@ run_case 3 close 1 0
 run_case 3 random 3 8
 run_case 3 full 2 2
 run_case 3 close 2 4
+run_case 3 slots 1 0
+run_case 3 slots 2 4
+run_case 2 random 6 0
+run_case 2 cut 4 0
+run_case 2 close 4 0
+run_case 2 slots 3 0
 run_case 1 random 4 0
 run_case 1 modes 2 0
 run_case 1 cut 3 0
 run_case 1 close 3 0
+run_case 1 slots 4 0
 run_case 1 random 5 6
 
 echo "evb_pack: ${passed} passed, ${failed} failed"

@@ -153,8 +153,8 @@ module tb_evb_pack
   endtask
 
   // DRIVERS
-  // Settings and results outside their cycles are random, so a copy that takes them at the
-  // wrong time fails the comparison.
+  // Settings outside their start cycle and copy fields outside their result cycle are random, so
+  // a copy that takes them at the wrong time fails the comparison.
   task automatic drive_idle();
     copy_start = 1'b0;
     result_valid = 1'b0;
@@ -175,6 +175,22 @@ module tb_evb_pack
     result_cut = 1'($urandom);
     event_bx = BX_W'($urandom);
     bx_bad = 1'($urandom);
+  endtask
+
+  // The ring keeps a copy's module results until a later copy replaces them: the flags and frame
+  // BX with the later copy's results, and the codes from the first row capture (its P1 + 6) of a
+  // later copy that reads the ring.
+  task automatic drive_held(input int e, input int cycle);
+    logic codes_kept;
+    codes_kept = 1'b1;
+    for (int later = e + 1; later < events && event_start[later] + 6 <= cycle; later++) begin
+      if (!event_cut[later] && !event_before[later]) codes_kept = 1'b0;
+    end
+    for (int m = 0; m < N_MODULES; m++) begin
+      result[m].flags = event_flags[e][m];
+      result[m].frame_bx = event_frame_bx[e][m];
+      if (codes_kept) result[m].codes = event_codes[e][m];
+    end
   endtask
 
   task automatic drive_start(input int e);
@@ -226,15 +242,9 @@ module tb_evb_pack
     string general[$];
     string tags[$];
     general = '{"u_pointer", "g_slot[0].u_mode", "g_slot[1].u_mode", "g_slot[0].u_threshold",
-                "g_slot[1].u_threshold", "u_stage", "u_crc.u_fetch", "u_crc.u_write",
-                "u_crc.u_output"};
-    tags = '{"u_length"};
-    for (int m = 0; m < N_MODULES; m++) begin
-      tags.push_back($sformatf("g_module[%0d].g_zs.u_zs.u_compare_tags", m));
-      tags.push_back($sformatf("g_module[%0d].g_zs.u_zs.u_count_tags", m));
-      tags.push_back($sformatf("g_module[%0d].g_zs.u_zs.u_squeeze_tags", m));
-      tags.push_back($sformatf("g_module[%0d].g_zs.u_zs.u_length", m));
-    end
+                "g_slot[1].u_threshold", "u_crc.u_fetch", "u_crc.u_write", "u_crc.u_output"};
+    tags = '{"g_context[0].u_state", "g_context[1].u_state", "u_fill", "u_packet",
+             "u_zs.u_compare_tags", "u_zs.u_count_tags", "u_zs.u_squeeze_tags", "u_zs.u_length"};
     missing = 0;
     foreach (general[r]) missing += find_hook(general[r], 0);
     foreach (tags[r]) missing += find_hook(tags[r], 1);
@@ -341,6 +351,7 @@ module tb_evb_pack
       rst_n = 1'b1;
       check_outputs(cycle);
       drive_idle();
+      if (result_index > 0) drive_held(result_index - 1, cycle);
       if (start_index < events && event_start[start_index] == cycle) begin
         drive_start(start_index);
         start_index++;
