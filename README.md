@@ -57,7 +57,7 @@ The ports and registers are specified in the [Veronica-AE interface specificatio
 ## Release 1.0
 
 This README describes release 1.0 of the concentrator (2026-12-21).
-Its RTL is the RTL of commit 7cc1ffd. The later commits leave every concentrator RTL file unchanged and add the event buffer (its own RTL, the one-port RAM wrapper, four shared register modules and one lint waiver), and they change the model, the testbenches, the sched_alloc layout wrapper and the documents.
+Its RTL is the RTL of commit 7cc1ffd. The later commits leave every concentrator RTL file unchanged and add the event buffer (its own RTL, the one-port RAM wrapper and one lint waiver), and they change the model, the testbenches, the sched_alloc layout wrapper and the documents.
 The figures are in the results table under Measured results, each with the make target that measured it.
 
 The release passed:
@@ -266,7 +266,7 @@ It has its own links, timer, APB port and counters, and it shares the concentrat
                                    | rows of ten words
                             +------v-------+      +-----------------+
                             | vae_evb_store|----->| vae_evb_readout | read-ahead buffer,
-                            | 10 macros    |      |                 | skid register
+                            | 2 macros     |      |                 | skid register
                             +--------------+      +--------+--------+
                                                            |
                                      o_ro_data / o_ro_valid / o_ro_last, i_ro_ready
@@ -278,8 +278,8 @@ It has its own links, timer, APB port and counters, and it shares the concentrat
 - One aligner per module, with a capture register and a write register per module, so a frame that completes while its row is still being written never mixes with the next one.
 - A latency ring of 512 crossings in nine one-port SECDED macros (fakeram7_2048x39 in synthesis), written in phases 0 to 3 with the tag word last, read in phases 4 to 8, with module delays 0 to 6, a tag and start check per row and single-bit correction. A relock that cuts a row write marks the row's tag word, so a cut row is never mixed with words of an earlier run.
 - L1A latency 8 to 500 crossings, a 24-bit event counter, misses counted and reported in the next header, L1A errors counted, and `o_busy` at a programmable store occupancy.
-- One event copied per crossing on its own cycle count, with the settings of one crossing: off, raw or zero-suppressed (code above a per-cell threshold) per module, 7-bit codes packed continuously, a CRC-32 computed by the copy and stored with the packet, and a header-only packet when a relock cuts the copy.
-- An event store of ten word-interleaved macros for EVENTS packets of up to 45 words, and a readout that takes framing and length from the triplicated descriptor, sends a double-bit word as zero and keeps at least 95% of cycles busy under ready.
+- One event copied per crossing on its own cycle count, through one zero-suppression pipeline that takes the modules in successive cycles, with the settings of one crossing: off, raw or zero-suppressed (code above a per-cell threshold) per module, 7-bit codes packed continuously, a CRC-32 computed by the copy and stored with the packet, and a header-only packet when a relock cuts the copy.
+- An event store of two one-port macros (fakeram7_256x256 in synthesis), each row of which holds five SECDED words of a ten-word store row, for EVENTS packets of up to 45 words, and a readout that takes framing and length from the triplicated descriptor, sends a double-bit word as zero and keeps at least 95% of cycles busy under ready.
 - Shadow settings with an apply command at a crossing boundary, triplicated control state, counters and an interrupt.
 - Parameters N_MODULES (1 to 3, default 3) and EVENTS (4, 8, 16 or 32, default 32).
 
@@ -315,7 +315,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | every valid L1A gives one packet in L1A order or one counted miss reported in the next header, over 100,000 crossings with L1As at 1 in 40 crossings on average, bursts past the store depth, random backpressure with long stalls, a BCR, a link loss, a realignment and an L1_LATENCY change | all | 2,675 packets and 5 misses for 2,680 valid L1As (39 L1A errors), every packet equal to the model and every gap in the event numbers equal to the next header's miss field | `make test` (evb:long_100k) |
 | packets equal to the bit-exact model, every CRC checked by the testbench receiver | all | 26,348 packets in 58 cases equal to the model word for word, each at its first-word cycle, 17,945 APB results, and `o_irq` compared in every cycle | `make test` (every evb case) |
 | cycles carrying a word while ready is high and a packet is stored | >= 95% | 99.9% (34,372 of 34,399 cycles) in evb:long_100k, 100.0% in evb:l1a_flood | `make test` (evb:long_100k, evb:l1a_flood) |
-| sampled L1A to the first header word, empty store, ready high | at most 45 cycles, exact figure in the specification | 35 cycles for a 45-word packet (the specification's P1 + 21 + R), and every first word of every case at the cycle the model gives | `make test` (evb:packet_sizes, every evb case) |
+| sampled L1A to the first header word, empty store, ready high | at most 45 cycles, exact figure in the specification | 37 cycles for a 45-word packet (the specification's P1 + 23 + R), and every first word of every case at the cycle the model gives | `make test` (evb:packet_sizes, every evb case) |
 | packets differing from the model with one TMR upset per crossing and one single-bit RAM error per 64 crossings over the ring and the store | 0 | 0 of 326 packets, with 2,980 upsets and 46 RAM errors over 3,020 crossings | `make test` (evb:upsets) |
 | double-bit errors in ring words, the BX word and stored words (header, length and trailer included) | the flags and zero words of the specification and nothing else | pass, the receiver's CRC check fails exactly on the packets with a zeroed word | `make test` (evb:ram_errors) |
 | unit testbenches (ring with input and timer, trigger, copy, store with readout, registers) | pass | 5 of 5 | `make test` |
