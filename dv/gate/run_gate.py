@@ -31,9 +31,9 @@ CELL_FILES = [
 # BLOCKS
 # The case testbenches have no bind files, so no case may inject upsets, weight flips or RAM
 # faults, nor fill the RAMs from a seed. The event buffer's netlist does not show EVENTS at its
-# ports, and make synth builds it with the default of 32. Its case runs only with the flops
-# started at 0 or 1. It has the timer whose BX bit stays X in a run from X (gate:case_topn_x),
-# and that BX goes into every packet header.
+# ports, and make synth builds it with the default of 32. It has the timer whose BX bit stays X
+# in a run from X (gate:case_topn_x), and that BX goes into every packet header, so its case from
+# X is expected to fail in the same way.
 BLOCKS = {
     "vae": {
         "top": "vae_top",
@@ -60,7 +60,7 @@ BLOCKS = {
         "reset_tb": "vae_gate_evb_reset_tb",
         "case_tb": "vae_gate_evb_case_tb",
         "prefix": "gate:evb_",
-        "x_case": False,
+        "x_case": True,
         "build": "gate_evb",
         "events": 32,
     },

@@ -328,20 +328,21 @@ Each figure was measured by the make target in its row on the default build (N_M
 | synthesized netlist in Icarus with the ASAP7 cell models and a behavioural model of the RAM macro: reset from X with every control output known and `o_ro_data` at zero, and one top-level case against the model | pass | gate:evb_reset_held and gate:evb_reset_random pass; gate:evb_case_l1a_flood passes with the flops started at 0 or 1, 47 packets equal word for word with every CRC checked and 28 APB results and completion cycles | `make gate BLOCK=evb` |
 | layout of the whole block with its macros at 360 MHz | pass | not run (`target:evb-layout`) | `make pnr` |
 
-`make synth BLOCK=evb` was last run on commit 6030f48, whose RTL is the RTL of the event buffer on main (17 min for the target beside a layout and test runs, 1.0 GB peak): 168,360 cells, 31,644 flops, 19 macros and 89,053 um2, of which the macros take most, with 172 of 172 triplicated registers keeping their three copies.
-The run before it, on commit 188cb60 before the ring's cut mark, gave 168,212 cells, 31,587 flops and the same worst slacks, and a first run on commit 6cbeb45, before the copy's framing tags were triplicated, gave 172,400 cells.
+`make synth BLOCK=evb` was last run on commit e13febe, whose RTL is the RTL of the event buffer on main (23 min for the target beside four layouts and test runs, 0.6 GB peak): 136,035 cells, 25,840 flops, 11 macros and 56,214 um2, with 165 of 165 triplicated registers keeping their three copies.
+The closure changes took it down from the 168,360 cells, 31,644 flops, 19 macros and 89,053 um2 of the run on commit 6030f48, before them. The store went from ten fakeram7_2048x39 macros (33,941 um2 for u_store) to two fakeram7_256x256 (5,910 um2), and the copy's one shared zero-suppression pipeline took u_pack from 92,932 cells and 16,852 flops to 61,784 cells and 11,048 flops.
+Setup is met with +649.6 ps at WC and no failing endpoint. Before clock-tree synthesis, hold at BC fails by -20.9 ps on 320 endpoints, the 32 data bits of each of the ten words of a store row, whose macro pins are driven straight from the copy's store port flops and ask for 50 ps of hold. The layout of the store closes them with the flow's hold repair (evb_store_readout under Layout below).
 
 | unit | cells | area (um2) | flops | macros | triplicated flops | worst setup slack at WC (ps) | worst hold slack at BC (ps) |
 |---|---|---|---|---|---|---|---|
-| u_timer | 818 | 127.3 | 168 | 0 | 168 | +1604.8 | +56.0 |
+| u_timer | 815 | 127.5 | 168 | 0 | 168 | +1728.0 | +53.5 |
 | u_input | 11,197 | 1,978.2 | 3,234 | 0 | 270 | +649.6 | +30.8 |
-| u_ring | 13,372 | 32,017.0 | 1,867 | 9 | 657 | +1362.4 | +22.2 |
-| u_trigger | 4,582 | 729.1 | 1,068 | 0 | 1,068 | +1437.6 | +27.8 |
-| u_pack | 92,932 | 13,934.1 | 16,852 | 0 | 6,798 | +1727.7 | +28.7 |
-| u_store | 3,000 | 33,941.1 | 0 | 10 | 0 | +1560.3 | -20.9 |
-| u_readout | 9,170 | 1,100.4 | 863 | 0 | 159 | +1537.2 | +31.0 |
-| u_cfg | 33,273 | 5,222.2 | 7,586 | 0 | 7,554 | +1024.5 | +33.1 |
-| top level | 16 | 3.4 | 6 | 0 | 6 | +904.3 | +27.8 |
+| u_ring | 13,372 | 32,017.0 | 1,867 | 9 | 657 | +1405.8 | +22.2 |
+| u_trigger | 4,561 | 732.2 | 1,068 | 0 | 1,068 | +1556.2 | +27.8 |
+| u_pack | 61,784 | 9,219.2 | 11,048 | 0 | 6,549 | +1555.8 | +29.0 |
+| u_store | 3,024 | 5,910.2 | 0 | 2 | 0 | +1715.3 | -20.9 |
+| u_readout | 8,886 | 1,086.3 | 863 | 0 | 159 | +1494.5 | +30.0 |
+| u_cfg | 32,380 | 5,140.4 | 7,586 | 0 | 7,554 | +1091.0 | +41.8 |
+| top level | 16 | 3.4 | 6 | 0 | 6 | +928.9 | +27.8 |
 
 `make gate BLOCK=evb` was last run on 2026-12-21 on the netlist of the `make synth BLOCK=evb` run on commit 6030f48, whose RTL is the event buffer's RTL on main, with the testbench of commit bdb7599 (26 min for the target at low priority beside a CI run, 9 min on an earlier run beside test runs, 2.2 GB peak per process in the Icarus build of the case testbench). That synthesis run wrote its netlist and then stopped on the hold check of its report (`target:evb-synth-hold`).
 The PDK's Verilog view of fakeram7_2048x39 writes the OR of the new word and the old one, so dv/gate/vae_gate_ram.sv takes its place in these checks.
