@@ -9,6 +9,7 @@ module tb_evb_cfg;
   localparam int GLOBAL_COUNTERS = 10;
   localparam int MODULE_COUNTERS = 4;
   localparam int THRESHOLD_WORDS = 12;
+  localparam int ERROR_LIMIT = 40;
 
   // CLOCK AND CYCLE COUNT
   logic clk = 1'b0;
@@ -117,11 +118,14 @@ module tb_evb_cfg;
   int errors = 0;
   int checks = 0;
 
+  // The run stops at the error limit, because an access that never completes would otherwise
+  // hold it until the time-out.
   task automatic check(input bit ok, input string what);
     checks++;
     if (!ok) begin
       errors++;
-      if (errors <= 40) $display("ERROR cycle %0d: %s", cycle, what);
+      $display("ERROR cycle %0d: %s", cycle, what);
+      if (errors == ERROR_LIMIT) $fatal(1, "FAIL: stopped after %0d errors", errors);
     end
   endtask
 
