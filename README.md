@@ -320,7 +320,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | double-bit errors in ring words, the BX word and stored words (header, length and trailer included) | the flags and zero words of the specification and nothing else | pass, the receiver's CRC check fails exactly on the packets with a zeroed word | `make test` (evb:ram_errors) |
 | unit testbenches (ring with input and timer, trigger, copy, store with readout, registers) | pass | 5 of 5 | `make test` |
 | proofs: queue order, accepted plus missed equals valid, the copy reads the right row, no read before the copy is complete, the stream holds while stalled | all pass, depth stated | 3 proofs with 4 tasks pass, all complete at small sizes ([Proofs](doc/formal.rst)) | `make formal` |
-| mutants of the event buffer's units | at least 10 | 11 drawn, 11 killed (M32 to M42 in dv/mutants/mutants.tsv) | `make mutants` |
+| mutants of the event buffer's units | at least 10 | 30 drawn, 30 killed by their unit scripts, none waived (M32 to M61 in dv/mutants/mutants.tsv) | `make mutants` |
 | RTL line and branch coverage over the event buffer's cases (evb:long_100k runs without coverage) | >= 90% | 100.0% of 638 lines, 99.9% of 754 branches (28 excluded lines, 26 of them in constant functions and 2 unreachable array-bound clamps, each with its reason in dv/coverage_exclusions.txt); the branch not taken is the saturation of the shared aligner's good-frame streak, which the concentrator's cases take | `make coverage` |
 | test plan cover points hit | all | 45 of 45 | `make coverage` |
 | setup slack at 2778 ps at WC, before placement | >= 0 | +649.6 ps, 0 failing endpoints, worst from `i_mod_data` into the input unit's capture registers | `make synth BLOCK=evb` |
