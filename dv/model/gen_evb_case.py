@@ -2661,7 +2661,7 @@ def sweep_case(s):
         if seen.state != 1:
             continue
         for i in range(len(copy.words)):
-            first = copy.p1 + em.WRITE_OFFSET + i // em.STORE_MACROS + 1
+            first = copy.p1 + em.WRITE_OFFSET + i // em.STORE_ROW_WORDS + 1
             read = model.store_reads.get((copy.p1, i))
             if read is not None and read - 2 >= first:
                 words.append((copy, i, first, read))
