@@ -304,6 +304,8 @@ These count in cycle t + 1 for a row read in cycle t, so a read whose setup phas
 
 With the store empty and ``i_ro_ready`` high throughout, the first header word of an event is on the port in cycle P1 + 23 + R.
 For a 45-word packet and an L1A sampled at a boundary, that is 37 cycles after the sampled cycle s.
+The one exception is a one-row packet followed by a copy that a relock boundary in P1 + 1 starts.
+That copy writes its row in P1 + 21, where the first read of the packet would fall, so the read waits a cycle and the first word is on the port in P1 + 25.
 
 Settings and apply
 ------------------

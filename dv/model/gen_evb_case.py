@@ -2582,6 +2582,39 @@ def case_upset_irq(s):
     s.require(check)
 
 
+def case_first_word_relock(s):
+    n = s.n_modules
+    latency = 12
+    quick_setup(s, latency=latency, modes={m: mode_word(2) for m in range(n)}, thresholds=standard_thresholds(s))
+    plans = [(4, 1)] + [(40 + 30 * i, k) for i, k in enumerate((1, 2, 3, 4))]
+    last = plans[-1][0] + 30
+    s.stream(-1, last + 10, range(n), shower_source(s))
+
+    # First copy on an idle store, the second sampled in P1 and started by the relock
+    for b, k in plans:
+        s.relock(b, k - 1)
+        l1a_sampled(s, CYCLES * b - 5)
+        l1a_sampled(s, CYCLES * b)
+
+    # P1 + 23 + R, and a cycle later when the second copy writes its row in P1 + 21
+    def check(model, expect):
+        by_start = {x.copy.p1: x for x in model.seen}
+        lines = []
+        for b, k in plans:
+            p1 = CYCLES * b
+            first, second = by_start.get(p1), by_start.get(p1 + k)
+            if first is None or second is None or first.copy.rows != 1:
+                raise ValueError("the copies of the pair at crossing %d are not where they were placed" % b)
+            if first.first_valid != p1 + 24 + int(k == 1):
+                raise ValueError("the first word of the copy at P1 = %d is in P1 + %d" % (p1, first.first_valid - p1))
+            lines.append("P1 + %d" % (first.first_valid - p1))
+        return "first words of the copies before a second copy 1, 1, 2, 3 and 4 cycles later: %s" % ", ".join(lines)
+    s.require(check)
+    s.at(last - 8, 0)
+    s.counters()
+    s.command("Q", last)
+
+
 CASES.update({
     "fault_mix_a": (3, 32, 201, fault_mix(3000)),
     "fault_mix_b": (3, 32, 202, fault_mix(3000, resets=2, fill=True)),
@@ -2596,6 +2629,7 @@ CASES.update({
     "relock_frames": (3, 32, 211, case_relock_frames),
     "relock_spacing": (3, 32, 212, case_relock_spacing),
     "upset_irq": (3, 32, 213, case_upset_irq),
+    "first_word_relock": (3, 32, 217, case_first_word_relock),
 })
 
 
