@@ -234,6 +234,9 @@ Cases
    * - ``upset_irq``
      - 3/32
      - 50 upsets with ``IRQ_ENABLE.SEU`` set and ``IRQ_STATUS`` read in setup phases two and one cycles before, in and one to three cycles after the upset's cycle, the SEU counters summed by ``C`` lines whose reads end in that cycle or the one before and start in the cycle after or the one after that, write-1-to-clear and ``CTRL.CLEAR`` with their access cycles before, in and after an upset's cycle, upsets one and two cycles apart, and upsets next to a write-1-to-clear that leave ``o_irq`` high for one cycle or low for one or two. The generator stops when a read, a sum or an ``o_irq`` edge of the model differs from the one it derives from the rule
+   * - ``before_start_pairs``, ``before_start_pairs_m1_e4``, ``before_start_pairs_m2_e8``
+     - 3/32, 1/4, 2/8
+     - sixteen pairs of a copy before the start and a copy that a relock starts 1 to 8 cycles after it, with random codes in zero-suppressed mode and ready 30% low. An ``APPLY`` at the first copy's boundary changes every threshold and in most pairs lowers ``L1_LATENCY`` from 500 to 12, so the second copy reads the ring with the thresholds loaded for the first one while the other threshold slot holds older ones. The generator stops when a gap of 1 to 3 cycles has no cut second copy, or a gap of 4 to 8 no second copy with cell data
    * - ``first_word_relock``
      - 3/32
      - on an idle store with ready high, a one-row packet followed by a copy that a relock starts 1, 2, 3 or 4 cycles later, once before the start and four times after it. The generator stops unless the first packet's header word is on the port in P1 + 25 after a relock in P1 + 1 and in P1 + 24 otherwise

@@ -2582,6 +2582,68 @@ def case_upset_irq(s):
     s.require(check)
 
 
+def case_before_start_pairs(s):
+    rng = s.rng
+    n = s.n_modules
+    big, small = 500, 12
+    plans = [(40 + 26 * i, 1 + i % 8, i % 5 != 4) for i in range(16)]
+    last = plans[-1][0] + 40
+    stop = CYCLES * (last + 1)
+    quick_setup(s, latency=big, modes={m: mode_word(2) for m in range(n)}, thresholds=standard_thresholds(s))
+    s.stream(-1, last + 10, range(n), lambda k, m: rng.integers(0, 128, 48))
+    s.ready(20, 0, 30, 5)
+    for b, k, _ in plans:
+        s.relock(b, k - 1)
+    starts, _ = crossing_starts(s, stop)
+    crossing_at, _, _ = timeline(s.commands, stop, s.bcr_delay)
+
+    # Copies Z and A before the start, and B started by the relock k cycles after P1 of A, where an
+    # APPLY loads new thresholds. B takes the slot that A loaded, while the other one holds Z's.
+    for b, k, lower in plans:
+        p1 = CYCLES * b
+        if starts.get(crossing_at.get(p1 + k)) != p1 + k:
+            raise ValueError("the relock of crossing %d is not at P1 + %d" % (b, k))
+        s.at(b - 12, 0)
+        if lower:
+            s.write(G_L1_LATENCY, small)
+        for m in range(n):
+            for w, word in enumerate(threshold_words([int(v) for v in rng.integers(0, 128, 48)])):
+                s.write(page(m, 0x40 + 4 * w), word)
+        s.at(b - 1, 2)
+        s.apply()
+        for cycle in (p1 - CYCLES - 6, p1 - 6, p1 + int(rng.integers(0, k)), p1 + k + 3, p1 + k + CYCLES + 2):
+            l1a_sampled(s, cycle)
+
+        # Latency back up for the next pair
+        s.at(b + 6, 0)
+        s.write(G_L1_LATENCY, big)
+        s.apply()
+
+    def check(model, expect):
+        seen = sorted(model.seen, key=lambda x: x.copy.p1)
+        found = set()
+        for first, second in zip(seen, seen[1:]):
+            gap = second.copy.p1 - first.copy.p1
+            if gap >= CYCLES or not first.copy.before:
+                continue
+            kind = "cut" if second.copy.cut else "before" if second.copy.before else "full"
+            if kind == "full":
+                _, subs = em.packet_flags(second.words)
+                if not any(word & 0x1F == 0 and (word >> 12) & 0x3F for word in subs.values()):
+                    raise ValueError("event %d, %d cycles after a copy before the start, has no cell data" % (
+                        second.copy.event, gap))
+            found.add((gap, kind))
+        wanted = {(gap, "cut") for gap in (1, 2, 3)} | {(gap, "full") for gap in range(4, 9)}
+        if not wanted <= found:
+            raise ValueError("pairs after a copy before the start missing: %s" % sorted(wanted - found))
+        return "pairs after a copy before the start (cycles apart, second copy): %s" % sorted(found)
+    s.require(check)
+    s.ready(last - 20, 0, 0)
+    s.at(last - 8, 0)
+    s.counters()
+    s.command("Q", last)
+
+
 def case_first_word_relock(s):
     n = s.n_modules
     latency = 12
@@ -2629,6 +2691,9 @@ CASES.update({
     "relock_frames": (3, 32, 211, case_relock_frames),
     "relock_spacing": (3, 32, 212, case_relock_spacing),
     "upset_irq": (3, 32, 213, case_upset_irq),
+    "before_start_pairs": (3, 32, 214, case_before_start_pairs),
+    "before_start_pairs_m1_e4": (1, 4, 215, case_before_start_pairs),
+    "before_start_pairs_m2_e8": (2, 8, 216, case_before_start_pairs),
     "first_word_relock": (3, 32, 217, case_first_word_relock),
 })
 
