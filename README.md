@@ -266,7 +266,7 @@ It has its own links, timer, APB port and counters, and it shares the concentrat
                                    | rows of ten words
                             +------v-------+      +-----------------+
                             | vae_evb_store|----->| vae_evb_readout | read-ahead buffer,
-                            | 10 macros    |      |                 | skid register
+                            | 2 macros     |      |                 | skid register
                             +--------------+      +--------+--------+
                                                            |
                                      o_ro_data / o_ro_valid / o_ro_last, i_ro_ready
@@ -279,7 +279,7 @@ It has its own links, timer, APB port and counters, and it shares the concentrat
 - A latency ring of 512 crossings in nine one-port SECDED macros (fakeram7_2048x39 in synthesis), written in phases 0 to 3 with the tag word last, read in phases 4 to 8, with module delays 0 to 6, a tag and start check per row and single-bit correction. A relock that cuts a row write marks the row's tag word, so a cut row is never mixed with words of an earlier run.
 - L1A latency 8 to 500 crossings, a 24-bit event counter, misses counted and reported in the next header, L1A errors counted, and `o_busy` at a programmable store occupancy.
 - One event copied per crossing on its own cycle count, with the settings of one crossing: off, raw or zero-suppressed (code above a per-cell threshold) per module, 7-bit codes packed continuously, a CRC-32 computed by the copy and stored with the packet, and a header-only packet when a relock cuts the copy.
-- An event store of ten word-interleaved macros for EVENTS packets of up to 45 words, and a readout that takes framing and length from the triplicated descriptor, sends a double-bit word as zero and keeps at least 95% of cycles busy under ready.
+- An event store of two one-port macros (fakeram7_256x256 in synthesis), whose rows hold ten SECDED words of a packet each, for EVENTS packets of up to 45 words, and a readout that takes framing and length from the triplicated descriptor, sends a double-bit word as zero and keeps at least 95% of cycles busy under ready.
 - Shadow settings with an apply command at a crossing boundary, triplicated control state, counters and an interrupt.
 - Parameters N_MODULES (1 to 3, default 3) and EVENTS (4, 8, 16 or 32, default 32).
 
@@ -315,7 +315,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | every valid L1A gives one packet in L1A order or one counted miss reported in the next header, over 100,000 crossings with L1As at 1 in 40 crossings on average, bursts past the store depth, random backpressure with long stalls, a BCR, a link loss, a realignment and an L1_LATENCY change | all | 2,675 packets and 5 misses for 2,680 valid L1As (39 L1A errors), every packet equal to the model and every gap in the event numbers equal to the next header's miss field | `make test` (evb:long_100k) |
 | packets equal to the bit-exact model, every CRC checked by the testbench receiver | all | 26,348 packets in 58 cases equal to the model word for word, each at its first-word cycle, 17,945 APB results, and `o_irq` compared in every cycle | `make test` (every evb case) |
 | cycles carrying a word while ready is high and a packet is stored | >= 95% | 99.9% (34,372 of 34,399 cycles) in evb:long_100k, 100.0% in evb:l1a_flood | `make test` (evb:long_100k, evb:l1a_flood) |
-| sampled L1A to the first header word, empty store, ready high | at most 45 cycles, exact figure in the specification | 35 cycles for a 45-word packet (the specification's P1 + 21 + R), and every first word of every case at the cycle the model gives | `make test` (evb:packet_sizes, every evb case) |
+| sampled L1A to the first header word, empty store, ready high | at most 45 cycles, exact figure in the specification | 37 cycles for a 45-word packet (the specification's P1 + 23 + R), and every first word of every case at the cycle the model gives | `make test` (evb:packet_sizes, every evb case) |
 | packets differing from the model with one TMR upset per crossing and one single-bit RAM error per 64 crossings over the ring and the store | 0 | 0 of 326 packets, with 2,980 upsets and 46 RAM errors over 3,020 crossings | `make test` (evb:upsets) |
 | double-bit errors in ring words, the BX word and stored words (header, length and trailer included) | the flags and zero words of the specification and nothing else | pass, the receiver's CRC check fails exactly on the packets with a zeroed word | `make test` (evb:ram_errors) |
 | unit testbenches (ring with input and timer, trigger, copy, store with readout, registers) | pass | 5 of 5 | `make test` |
@@ -328,7 +328,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | synthesized netlist in Icarus with the ASAP7 cell models and a behavioural model of the RAM macro: reset from X with every control output known and `o_ro_data` at zero, and one top-level case against the model | pass | gate:evb_reset_held and gate:evb_reset_random pass; gate:evb_case_l1a_flood passes with the flops started at 0 or 1, 47 packets equal word for word with every CRC checked and 28 APB results and completion cycles | `make gate BLOCK=evb` |
 | layout of the whole block with its macros at 360 MHz | pass | not run (`target:evb-layout`) | `make pnr` |
 
-`make synth BLOCK=evb` was last run on commit 6030f48, whose RTL is the RTL of the event buffer on main (17 min for the target beside a layout and test runs, 1.0 GB peak): 168,360 cells, 31,644 flops, 19 macros and 89,053 um2, of which the macros take most, with 172 of 172 triplicated registers keeping their three copies.
+`make synth BLOCK=evb` was last run on commit 6030f48, before the store, copy and shared register changes, and has not been run on the RTL since then (17 min for the target beside a layout and test runs, 1.0 GB peak): 168,360 cells, 31,644 flops, 19 macros and 89,053 um2, of which the macros take most, with 172 of 172 triplicated registers keeping their three copies.
 The run before it, on commit 188cb60 before the ring's cut mark, gave 168,212 cells, 31,587 flops and the same worst slacks, and a first run on commit 6cbeb45, before the copy's framing tags were triplicated, gave 172,400 cells.
 
 | unit | cells | area (um2) | flops | macros | triplicated flops | worst setup slack at WC (ps) | worst hold slack at BC (ps) |
@@ -343,7 +343,7 @@ The run before it, on commit 188cb60 before the ring's cut mark, gave 168,212 ce
 | u_cfg | 33,273 | 5,222.2 | 7,586 | 0 | 7,554 | +1024.5 | +33.1 |
 | top level | 16 | 3.4 | 6 | 0 | 6 | +904.3 | +27.8 |
 
-`make gate BLOCK=evb` was last run on 2026-12-21 on the netlist of the `make synth BLOCK=evb` run on commit 6030f48, whose RTL is the event buffer's RTL on main, with the testbench of commit bdb7599 (26 min for the target at low priority beside a CI run, 9 min on an earlier run beside test runs, 2.2 GB peak per process in the Icarus build of the case testbench). That synthesis run wrote its netlist and then stopped on the hold check of its report (`target:evb-synth-hold`).
+`make gate BLOCK=evb` was last run on 2026-12-21 on the netlist of the `make synth BLOCK=evb` run on commit 6030f48, before the store, copy and shared register changes, with the testbench of commit bdb7599 (26 min for the target at low priority beside a CI run, 9 min on an earlier run beside test runs, 2.2 GB peak per process in the Icarus build of the case testbench). That synthesis run wrote its netlist and then stopped on the hold check of its report (`target:evb-synth-hold`).
 The PDK's Verilog view of fakeram7_2048x39 writes the OR of the new word and the old one, so dv/gate/vae_gate_ram.sv takes its place in these checks.
 It has the macro's pins, gives the word in the cycle after its read, writes the whole word, starts with random contents and gives random data after a cycle without a read, as the RTL model of vae_ram_1rw does.
 From a start with every flop at X the netlist leaves reset with every control output known, `o_ro_valid` low and `o_ro_data` at zero, with the inputs held and with random inputs (gate:evb_reset_held, gate:evb_reset_random, 200 cycles after reset each), and no macro sees an unknown enable, write enable or address after reset.
