@@ -385,6 +385,7 @@ Each sweep case is a few hundred crossings long and contains:
 The generator stops when the model sees only one of the two modes, no missed event, or a ``STORE_CORR`` count other than 1.
 
 ``make sweep BLOCK=evb JOBS=3`` on commit 1704c6a passed lint, elab and the case of all 12 builds in 16 min 21 s on the shared machine. The testbench builds ran one at a time and took 50 to 85 s each, and each case ran in under a second.
+After the store, copy and register changes the sweep cases stopped in the generator, because they still used the model's old name for the words of a store row. With that fixed, the 12 cases pass through ``dv/run_tests.py --filter '^sweep_'``, and ``make lint-evb`` and ``make elab-evb`` pass for every build. ``make sweep BLOCK=evb`` itself has not been run on that RTL.
 
 Gate-level checks
 -----------------
