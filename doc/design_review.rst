@@ -230,3 +230,31 @@ A code review of the event buffer's RTL, with its specification at hand, added t
      - The specification puts a module's capture and write flags in its group.
      - ``unit:evb_ring``
 
+A review of the event buffer's closure changes (the store in two wide macros, the copy's shared zero-suppression pipeline and the shared register modules), with the requirements, the specification and the RTL of the changed units at hand, added the EL-rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - EL-1
+     - The store change renamed the model's count of words in a store row, and the sweep cases still placed their store flip with the old name. ``gen_evb_case.py sweep_m1_e4``, like every other ``sweep_mM_eE`` case, stopped with an AttributeError before it wrote a file, so ``make sweep BLOCK=evb`` failed on all 12 builds. N_MODULES 1 with EVENTS 8 or 16 and N_MODULES 2 with EVENTS 16 have no other case, so no test ran the two-macro store and the shared pipeline at those sizes.
+     - medium
+     - The sweep cases use the model's new name. The 12 cases pass, and lint and elab pass for every build.
+     - ``evb:sweep_m1_e4`` to ``evb:sweep_m3_e32`` (``make sweep BLOCK=evb``)
+   * - EL-2
+     - The store is empty and ``i_ro_ready`` is high. ``i_l1a`` is high in phase 3 and in phase 8 of crossing c, so the first copy starts at P1 and the second L1A is sampled in P1 itself. The strobe pin is high in phase 0 of crossings c - 1, c and c + 1 in place of the regular strobes, so a relock boundary falls at P1 + 1. It cuts the first copy, and the second copy starts there and is cut as well. The first copy writes its row in P1 + 20 and the second in P1 + 21. The specification put the first header word at P1 + 23 + R = P1 + 24, but its own read rule lets no read share P1 + 21 with that write, and the design and the model send the word in P1 + 25. A copy before the start in either place gives the same.
+     - low
+     - The specification names this exception. It is the only one, because a copy that reads the ring has no other copy start in the eight cycles after its P1, and the 45-cycle limit holds for it.
+     - ``evb:first_word_relock``
+
+The budgets of the changed design were recomputed and found to fit.
+A copy writes at most five store rows in a crossing, on both macros in the same cycles, and at most six rows fall in any nine cycles (a cut copy with a full copy four cycles behind it), while the readout needs one row read for every ten words it sends.
+The first word of a 45-word packet comes 37 cycles after an L1A sampled at a boundary, and that of an EL-2 packet at most 34 cycles after its L1A, against the limit of 45.
+A copy that reads the ring fetches its last row from the body register in P1 + 22, and the next such copy starts nine cycles later at the earliest and loads the body at the end of its P1 + 14, a cycle after that fetch.
+At most two copies are between P1 + 10 and P1 + 17, one for each copy context.
+Modes are read in P1 + 10 and their slot is loaded again at the end of P1 + 10 at the earliest, and thresholds are read in P1 + 10 to P1 + 12 and their slot is loaded again in P1 + 18 at the earliest.
