@@ -344,7 +344,7 @@ Setup is met with +649.6 ps at WC and no failing endpoint. Before clock-tree syn
 | u_cfg | 32,380 | 5,140.4 | 7,586 | 0 | 7,554 | +1091.0 | +41.8 |
 | top level | 16 | 3.4 | 6 | 0 | 6 | +928.9 | +27.8 |
 
-`make gate BLOCK=evb` was last run on 2026-12-21 on the netlist of the `make synth BLOCK=evb` run on commit 6030f48, whose RTL is the event buffer's RTL on main, with the testbench of commit bdb7599 (26 min for the target at low priority beside a CI run, 9 min on an earlier run beside test runs, 2.2 GB peak per process in the Icarus build of the case testbench). That synthesis run wrote its netlist and then stopped on the hold check of its report (`target:evb-synth-hold`).
+`make gate BLOCK=evb` was last run on 2026-12-21 on the netlist of the `make synth BLOCK=evb` run on commit 6030f48, before the store, copy and shared register changes, with the testbench of commit bdb7599 (26 min for the target at low priority beside a CI run, 9 min on an earlier run beside test runs, 2.2 GB peak per process in the Icarus build of the case testbench). That synthesis run wrote its netlist and then stopped on the hold check of its report (`target:evb-synth-hold`).
 The PDK's Verilog view of fakeram7_2048x39 writes the OR of the new word and the old one, so dv/gate/vae_gate_ram.sv takes its place in these checks.
 It has the macro's pins, gives the word in the cycle after its read, writes the whole word, starts with random contents and gives random data after a cycle without a read, as the RTL model of vae_ram_1rw does.
 From a start with every flop at X the netlist leaves reset with every control output known, `o_ro_valid` low and `o_ro_data` at zero, with the inputs held and with random inputs (gate:evb_reset_held, gate:evb_reset_random, 200 cycles after reset each), and no macro sees an unknown enable, write enable or address after reset.
