@@ -122,6 +122,7 @@ A strobe on the pin in any other phase is a strobe error.
 It is counted and sets ``IRQ_STATUS.STROBE``, and it does not move the phase.
 A missing strobe is not an error and the timer keeps running.
 When three consecutive strobes, none of them in phase 8, all arrive on the pin in the same wrong phase p, the timer relocks.
+The count of such strobes starts again at every relock boundary, so each relock needs three strobes of its own.
 If the third of them is on the pin in cycle s, cycle s + 1 becomes phase 0 of the next crossing and the block flushes.
 The crossing counter and BX step by one as at any boundary.
 We call a boundary made by a relock a relock boundary.
