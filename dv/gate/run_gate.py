@@ -31,9 +31,9 @@ CELL_FILES = [
 # BLOCKS
 # The case testbenches have no bind files, so no case may inject upsets, weight flips or RAM
 # faults, nor fill the RAMs from a seed. The event buffer's netlist does not show EVENTS at its
-# ports, and make synth builds it with the default of 32. It has the timer whose BX bit stays X
-# in a run from X (gate:case_topn_x), and that BX goes into every packet header, so its case from
-# X is expected to fail in the same way.
+# ports, and make synth builds it with the default of 32. Its case runs from X as well, because
+# its timer, whose BX bit stays X in the concentrator's run from X (gate:case_topn_x), is
+# synthesized there without that pessimism.
 BLOCKS = {
     "vae": {
         "top": "vae_top",
