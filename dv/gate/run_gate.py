@@ -31,9 +31,9 @@ CELL_FILES = [
 # BLOCKS
 # The case testbenches have no bind files, so no case may inject upsets, weight flips or RAM
 # faults, nor fill the RAMs from a seed. The event buffer's netlist does not show EVENTS at its
-# ports, and make synth builds it with the default of 32. Its case runs from X as well, because
-# its timer, whose BX bit stays X in the concentrator's run from X (gate:case_topn_x), is
-# synthesized there without that pessimism.
+# ports, and make synth builds it with the default of 32. Its case runs from X as well. The
+# concentrator's case from X fails on a BX bit of the same timer (gate:case_topn_x), which the
+# event buffer's netlist does not show.
 BLOCKS = {
     "vae": {
         "top": "vae_top",
