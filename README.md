@@ -78,12 +78,38 @@ The release did not pass:
 - The CI time aim of half an hour on two cores: `make ci` now takes 20.0 minutes on eight cores, but about 151 CPU minutes, so about an hour and a quarter on two (`weakness:ci-two-cores`).
 - No top-level case makes the latency watchdog count, because no stimulus that the specification allows makes a record late or missing (`weakness:watchdog-top-level`).
 
+## Release 1.1
+
+Release 1.1 (2026-12-21) adds the event buffer (section Event buffer) to the concentrator of release 1.0.
+The concentrator's RTL is unchanged since release 1.0: every file of rtl/vae.f is as in commit 7cc1ffd, and its section Release 1.0 above still holds.
+The event buffer's RTL is that of commit e13febe, unchanged since. Its figures are in the table under Event buffer results, each with the make target that measured it.
+
+For the event buffer, the release passed:
+
+- `make ci` on a clean clone with an empty HOME (see Running), with its model tests, five unit scripts, 64 top-level cases, three proofs, its 30 mutants and its coverage
+- every target of its plan in the results table, except the layout of the whole block listed below
+- the three closure changes, each with its tests: the store in two fakeram7_256x256 macros, one zero-suppression pipeline shared by the modules (row writes at P1 + 20 + r, first word 37 cycles after the L1A for a 45-word packet, pinned by evb:packet_sizes), and the APB handshake, counters, interrupt status and apply request in shared modules of rtl/common
+- `make synth BLOCK=evb` on the release RTL, with setup met at WC before placement and every triplicated register keeping its three copies
+- the gate-level checks on that netlist: reset from X with every control output known, and the `l1a_flood` case against the model with the flops started at 0 or 1 and at X
+- `make sweep BLOCK=evb` on the release RTL, with all 12 builds of N_MODULES 1 to 3 and EVENTS 4, 8, 16 and 32 (table under Event buffer parameter sweep)
+- `make pnr` for the ring with its three macros and for the store with its two macros beside the readout, each with every net routed, no router DRC violation and no negative setup or hold slack at WC and BC (table under Event buffer layout)
+- the two open points of its specification, now settled and each pinned by a case: an upset counts and sets `IRQ_STATUS.SEU` in its own cycle, with `o_irq` from two cycles later (evb:upset_irq), and relock boundaries are at least 19 cycles apart (evb:relock_spacing)
+
+For the event buffer, the release did not pass:
+
+- a layout of the whole block with its macros. At N_MODULES 1 and EVENTS 4 it is still 78,790 cells, past what this machine can route, so its units are laid out instead, and the input unit, the trigger, the timer and the top level are in no layout (`target:evb-layout`).
+- `make pnr` for the copy (evb_pack) and the register unit (evb_cfg). Both runs were started on the final RTL and were still in routing at the end of the session, so they have no result (`target:pnr-evb-pack`, `target:pnr-evb-cfg`).
+- hold at BC before clock-tree synthesis in `make synth BLOCK=evb` (-20.9 ps on the 320 store macro data pins), which the flow's hold repair closes in the layout of the store (+7.8 ps)
+- the CI time aim of half an hour: the last run took 37.5 minutes on eight cores beside layouts and 238 CPU minutes, so two cores need about two hours (`weakness:ci-two-cores`)
+
+The known-issues list holds no data corruption, no hang and no missing feature of either block.
+
 ## Running
 
 The test command is `make ci`. It runs `lint`, `elab`, the model tests, the unit scripts, the top-level cases of both blocks, the proofs and the mutants side by side under one `make -j$(JOBS)`, and then `coverage` once all of them have passed.
 Each runner takes the slots of its further jobs from make's job server, so together they stay at `JOBS` slots (default `nproc`), and a failing check does not stop the others.
 `.ci/run` installs the Python packages (numpy, pytest, onnx, onnxruntime) into a virtual environment and runs it.
-One run of `.ci/run` on a clean clone of commit 5d6af9d with an empty HOME passed in 20.0 minutes on the otherwise idle 8-core machine with `JOBS` at its default of 8: 162 model tests, 14 unit scripts, 71 concentrator and 58 event buffer top-level cases, 10 proofs and 38 mutants killed. The concentrator's RTL has 100.0% of 1,220 lines and 100.0% of 1,178 branches covered with 24 of 24 cover points hit, and the event buffer's 100.0% of 648 lines and 99.9% of 770 branches with 45 of 45. The run took 151 CPU minutes (755% of one core). The later commits change documents only, apart from the move of parts of the event buffer's register unit into the shared register modules, which was checked with `make lint`, `make elab`, the event buffer's register unit script, its 58 cases and its coverage, but not with a full `make ci`.
+One run of `.ci/run` on a clean clone of commit 3b0c260 with an empty HOME passed in 37.5 minutes on the 8-core machine with `JOBS` at its default of 8, beside three layouts, the event buffer's sweep and its gate-level checks, which ran at low priority: 190 model tests, 14 unit scripts, 71 concentrator and 64 event buffer top-level cases, 10 proofs and 57 mutants killed. The concentrator's RTL has 100.0% of 1,220 lines and 100.0% of 1,178 branches covered with 24 of 24 cover points hit, and the event buffer's 100.0% of 733 lines and 99.8% of 800 branches with 45 of 45. The run took 238 CPU minutes of its own. The later commits change documents and the gate-level runner, which `make ci` does not run.
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices and Bitwuzla, Verible, and Python 3.11 must be on PATH.
 
 The top-level cases share one pool of `JOBS` slots (default `nproc`), and each case starts as soon as its stimulus and its build are ready.
@@ -103,7 +129,7 @@ For this reason the coverage figures do not include that case.
 | `make sweep` | lint, elab and a top-level case for every N_MODULES and N_LANES, or with `BLOCK=evb` for every N_MODULES and EVENTS of the event buffer (outside `make ci`, because it does not fit the CI time aim) |
 | `make mutants-equiv` | the eqy proofs of the two mutants recorded as equivalent (outside `make ci`) |
 | `make synth` | synthesis for ASAP7 with the OpenROAD flow and timing at 2778 ps (`BLOCK=evb` for the event buffer) |
-| `make pnr UNIT=name` | place and route of one unit for ASAP7 with the OpenROAD flow at WC and BC, and its table from syn/pnr_report.py (units: timer_health, input, conv, dense, select, sched, cfg, and the slices sched_ring, sched_tbuf, sched_alloc, sched_format, dense_column, cfg_apb, cfg_swap, cfg_settings, cfg_wbank, cfg_wbank_group, cfg_wbank_set and cfg_wbank_dense) |
+| `make pnr UNIT=name` | place and route of one unit for ASAP7 with the OpenROAD flow at WC and BC, and its table from syn/pnr_report.py (units: timer_health, input, conv, dense, select, sched, cfg, and the slices sched_ring, sched_tbuf, sched_alloc, sched_format, dense_column, cfg_apb, cfg_swap, cfg_settings, cfg_wbank, cfg_wbank_group, cfg_wbank_set and cfg_wbank_dense, and the event buffer's units evb_ring, evb_store_readout, evb_pack and evb_cfg) |
 
 ### Parameter sweep
 
@@ -155,7 +181,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | Verilator -Wall and slang on each shipped build, every waiver with a reason | clean | clean on the default build (one Verilator waiver and one slang flag, each with its reason) and on all 15 sweep builds | `make lint`, `make sweep` |
 | latches, combinational loops, undriven and multiply driven nets | none | none on the default build and on all 15 sweep builds | `make elab`, `make sweep` |
 | N_MODULES 1 to 3 and N_LANES 4 to 8 | every build passes | 15 of 15 (table under Parameter sweep) | `make sweep` |
-| CI run time on a clean clone | half an hour | 20.0 min on the 8-core machine with `JOBS=8`, 151 CPU minutes, so about 1 h 15 min on two cores (`weakness:ci-two-cores`) | `.ci/run` (`make ci`) |
+| CI run time on a clean clone | half an hour | 37.5 min on the 8-core machine with `JOBS=8` beside three layouts at low priority (20.0 min on the idle machine before the event buffer's closure), 238 CPU minutes, so about two hours on two cores (`weakness:ci-two-cores`) | `.ci/run` (`make ci`) |
 | setup slack at 2778 ps, slow corner (WC) | >= 0 | +271.3 ps, 0 failing endpoints, worst from the strobe port register through the timer's phase multiplexer into the allocator's DRR registers in u_sched; +519.5 ps from the inputs | `make synth` |
 | hold slack at the fast corner (BC), before clock-tree synthesis | >= 0 | +16.7 ps | `make synth` |
 | triplicated registers that keep their three copies | all | 281 of 281 (11,740 flops per copy) | `make synth` |
@@ -313,20 +339,20 @@ Each figure was measured by the make target in its row on the default build (N_M
 | figure | target | measured | make target |
 |---|---|---|---|
 | every valid L1A gives one packet in L1A order or one counted miss reported in the next header, over 100,000 crossings with L1As at 1 in 40 crossings on average, bursts past the store depth, random backpressure with long stalls, a BCR, a link loss, a realignment and an L1_LATENCY change | all | 2,675 packets and 5 misses for 2,680 valid L1As (39 L1A errors), every packet equal to the model and every gap in the event numbers equal to the next header's miss field | `make test` (evb:long_100k) |
-| packets equal to the bit-exact model, every CRC checked by the testbench receiver | all | 26,348 packets in 58 cases equal to the model word for word, each at its first-word cycle, 17,945 APB results, and `o_irq` compared in every cycle | `make test` (every evb case) |
-| cycles carrying a word while ready is high and a packet is stored | >= 95% | 99.9% (34,372 of 34,399 cycles) in evb:long_100k, 100.0% in evb:l1a_flood | `make test` (evb:long_100k, evb:l1a_flood) |
+| packets equal to the bit-exact model, every CRC checked by the testbench receiver | all | 26,858 packets in 64 cases equal to the model word for word, each at its first-word cycle, 19,903 APB results, and `o_irq` compared in every cycle | `make test` (every evb case) |
+| cycles carrying a word while ready is high and a packet is stored | >= 95% | 99.9% (34,265 of 34,285 cycles) in evb:long_100k, 100.0% in evb:l1a_flood | `make test` (evb:long_100k, evb:l1a_flood) |
 | sampled L1A to the first header word, empty store, ready high | at most 45 cycles, exact figure in the specification | 37 cycles for a 45-word packet (the specification's P1 + 23 + R), and every first word of every case at the cycle the model gives | `make test` (evb:packet_sizes, every evb case) |
 | packets differing from the model with one TMR upset per crossing and one single-bit RAM error per 64 crossings over the ring and the store | 0 | 0 of 326 packets, with 2,980 upsets and 46 RAM errors over 3,020 crossings | `make test` (evb:upsets) |
 | double-bit errors in ring words, the BX word and stored words (header, length and trailer included) | the flags and zero words of the specification and nothing else | pass, the receiver's CRC check fails exactly on the packets with a zeroed word | `make test` (evb:ram_errors) |
 | unit testbenches (ring with input and timer, trigger, copy, store with readout, registers) | pass | 5 of 5 | `make test` |
 | proofs: queue order, accepted plus missed equals valid, the copy reads the right row, no read before the copy is complete, the stream holds while stalled | all pass, depth stated | 3 proofs with 4 tasks pass, all complete at small sizes ([Proofs](doc/formal.rst)) | `make formal` |
-| mutants of the event buffer's units | at least 10 | 30 drawn, 30 killed by their unit scripts, none waived (M32 to M61 in dv/mutants/mutants.tsv) | `make mutants` |
-| RTL line and branch coverage over the event buffer's cases (evb:long_100k runs without coverage) | >= 90% | 100.0% of 638 lines, 99.9% of 754 branches (28 excluded lines, 26 of them in constant functions and 2 unreachable array-bound clamps, each with its reason in dv/coverage_exclusions.txt); the branch not taken is the saturation of the shared aligner's good-frame streak, which the concentrator's cases take | `make coverage` |
+| mutants of the event buffer's units, drawn with the script over its units, half in control logic | 30, at most 2 waived | 30 drawn (M32 to M61 in dv/mutants/mutants.tsv, 16 in control logic), 30 killed by their unit scripts, none waived | `make mutants` |
+| RTL line and branch coverage over the event buffer's cases (evb:long_100k runs without coverage) | >= 90% | 100.0% of 733 lines, 99.8% of 800 branches (28 excluded lines, 26 of them in constant functions and 2 unreachable array-bound clamps, each with its reason in dv/coverage_exclusions.txt); the two branches not taken are the saturation of the shared aligner's good-frame streak, which the concentrator's cases take, and the `if` of the early return in the copy's near_count function (vae_evb_pack.sv line 74), whose line is counted as hit, which was not looked into further | `make coverage` |
 | test plan cover points hit | all | 45 of 45 | `make coverage` |
 | setup slack at 2778 ps at WC, before placement | >= 0 | +649.6 ps, 0 failing endpoints, worst from `i_mod_data` into the input unit's capture registers | `make synth BLOCK=evb` |
-| hold slack at BC, before clock-tree synthesis | >= 0 | -20.9 ps on 320 endpoints, all of them data pins of the store macros (`target:evb-synth-hold`) | `make synth BLOCK=evb` |
-| synthesized netlist in Icarus with the ASAP7 cell models and a behavioural model of the RAM macro: reset from X with every control output known and `o_ro_data` at zero, and one top-level case against the model | pass | gate:evb_reset_held and gate:evb_reset_random pass; gate:evb_case_l1a_flood passes with the flops started at 0 or 1, 47 packets equal word for word with every CRC checked and 28 APB results and completion cycles | `make gate BLOCK=evb` |
-| layout of the whole block with its macros at 360 MHz | pass | not run (`target:evb-layout`) | `make pnr` |
+| hold slack at BC, before clock-tree synthesis | >= 0 after layout | -20.9 ps on 320 endpoints, all of them data pins of the store macros driven straight from the copy's store port flops; closed in the layout of the store (+7.8 ps at BC in evb_store_readout under Layout) | `make synth BLOCK=evb`, `make pnr UNIT=evb_store_readout` |
+| synthesized netlist in Icarus with the ASAP7 cell models and behavioural models of the RAM macros: reset from X with every control output known and `o_ro_data` at zero, and one top-level case against the model | pass | gate:evb_reset_held and gate:evb_reset_random pass; gate:evb_case_l1a_flood passes with the flops started at 0 or 1 and gate:evb_case_l1a_flood_x with them at X, each with 47 packets equal word for word, every CRC checked, and 28 APB results and completion cycles | `make gate BLOCK=evb` |
+| layout of the whole block with its macros at 360 MHz, every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | the whole block is past what this machine can route, so four units are laid out at N_MODULES 1 and EVENTS 4 (`target:evb-layout`): evb_ring and evb_store_readout pass with all five macros, evb_pack and evb_cfg have no result yet (`target:pnr-evb-pack`, `target:pnr-evb-cfg`); table under Event buffer layout | `make pnr UNIT=name` |
 
 `make synth BLOCK=evb` was last run on commit e13febe, whose RTL is the RTL of the event buffer on main (23 min for the target beside four layouts and test runs, 0.6 GB peak): 136,035 cells, 25,840 flops, 11 macros and 56,214 um2, with 165 of 165 triplicated registers keeping their three copies.
 The closure changes took it down from the 168,360 cells, 31,644 flops, 19 macros and 89,053 um2 of the run on commit 6030f48, before them. The store went from ten fakeram7_2048x39 macros (33,941 um2 for u_store) to two fakeram7_256x256 (5,910 um2), and the copy's one shared zero-suppression pipeline took u_pack from 92,932 cells and 16,852 flops to 61,784 cells and 11,048 flops.
@@ -344,15 +370,52 @@ Setup is met with +649.6 ps at WC and no failing endpoint. Before clock-tree syn
 | u_cfg | 32,380 | 5,140.4 | 7,586 | 0 | 7,554 | +1091.0 | +41.8 |
 | top level | 16 | 3.4 | 6 | 0 | 6 | +928.9 | +27.8 |
 
-`make gate BLOCK=evb` was last run on 2026-12-21 on the netlist of the `make synth BLOCK=evb` run on commit 6030f48, before the store, copy and shared register changes, with the testbench of commit bdb7599 (26 min for the target at low priority beside a CI run, 9 min on an earlier run beside test runs, 2.2 GB peak per process in the Icarus build of the case testbench). That synthesis run wrote its netlist and then stopped on the hold check of its report (`target:evb-synth-hold`).
-The PDK's Verilog view of fakeram7_2048x39 writes the OR of the new word and the old one, so dv/gate/vae_gate_ram.sv takes its place in these checks.
-It has the macro's pins, gives the word in the cycle after its read, writes the whole word, starts with random contents and gives random data after a cycle without a read, as the RTL model of vae_ram_1rw does.
-From a start with every flop at X the netlist leaves reset with every control output known, `o_ro_valid` low and `o_ro_data` at zero, with the inputs held and with random inputs (gate:evb_reset_held, gate:evb_reset_random, 200 cycles after reset each), and no macro sees an unknown enable, write enable or address after reset.
-With its flops started at 0 or 1 it passes the `l1a_flood` case against the reference model (gate:evb_case_l1a_flood), with `o_irq` compared in every cycle.
-That case has raw and zero-suppressed modules, an L1A in every crossing while `i_ro_ready` is low until the store is full, 73 misses, then a drain under random backpressure, and the testbench compared 47 packets word for word with every CRC checked, 1,729 words at 100.0% of the ready cycles in the drain window, 28 APB results and completion cycles and 123 `o_irq` and `o_busy` levels.
-We also ran more cases by hand (`dv/gate/run_gate.py --block evb --case name`), and all pass. On the 6030f48 netlist `relock_cuts` passes with 50 packets, the header-only packets of cut copies and the cut mark included (16 min of simulation), and `irq_apply_edges` passes with every `o_irq` edge. On the netlist of commit 8c32017, before the cut mark, `packet_sizes` passed with twelve combinations of modes and the 45-word packet (49 packets and 258 APB results), and `reset_mid_packet`, a reset while a packet is on the stream, with 20 packets, one of them cut by the reset.
-A copy of the macro model changed by hand to write the OR, as the PDK's view does, fails `l1a_flood` from its first packet.
-The case was not run with the flops started at X, and no routed netlist has been simulated (`weakness:evb-gate`).
+`make gate BLOCK=evb` was last run on 2026-12-21 on the netlist of the `make synth BLOCK=evb` run on commit e13febe, whose RTL is the event buffer's RTL on main, with the testbench of commit 2b59a10 (23 min for the target at low priority beside four layouts and a CI run, 1.8 GB peak per process in the Icarus build of the case testbench). That synthesis run wrote its netlist and then stopped on the hold check of its report, which the layout of the store closes.
+The PDK's Verilog views of fakeram7_2048x39 and fakeram7_256x256 write the OR of the new word and the old one, so dv/gate/vae_gate_ram.sv takes their place in these checks.
+It has each macro's pins, gives the word in the cycle after its read, writes the whole word, starts with random contents and gives random data after a cycle without a read, as the RTL model of vae_ram_1rw does.
+From a start with every flop at X the netlist leaves reset with every control output known, `o_ro_valid` low and `o_ro_data` at zero, with the inputs held and with random inputs (gate:evb_reset_held, gate:evb_reset_random, 200 cycles after reset each), and none of the 11 macros sees an unknown enable, write enable or address after reset.
+It passes the `l1a_flood` case against the reference model with its flops started at 0 or 1 (gate:evb_case_l1a_flood, 14 min of simulation) and with them at X (gate:evb_case_l1a_flood_x, 13 min), with `o_irq` compared in every cycle.
+That case has raw and zero-suppressed modules, an L1A in every crossing while `i_ro_ready` is low until the store is full and past it, then a drain under random backpressure, and the testbench compared 47 packets word for word with every CRC checked, 28 APB results and completion cycles and 123 `o_irq` and `o_busy` levels in each run.
+Other cases were run by hand only on earlier netlists (`weakness:evb-gate`), and no routed netlist has been simulated.
+
+### Event buffer parameter sweep
+
+`make sweep BLOCK=evb` was run on 2026-12-21 with `JOBS=2` on commit 2b59a10, whose RTL is the event buffer's RTL on main (about an hour at low priority beside layouts and a CI run).
+Every build passed lint, elab and its case (evb:sweep_mM_eE), which has raw and zero-suppressed modules, a burst of L1As past the store depth on a stalled stream, random backpressure, one upset, one single-bit store error and the counters read.
+
+| build | lint | elab | case | result |
+|---|---|---|---|---|
+| N_MODULES=1 EVENTS=4 | pass | pass | pass | pass |
+| N_MODULES=1 EVENTS=8 | pass | pass | pass | pass |
+| N_MODULES=1 EVENTS=16 | pass | pass | pass | pass |
+| N_MODULES=1 EVENTS=32 | pass | pass | pass | pass |
+| N_MODULES=2 EVENTS=4 | pass | pass | pass | pass |
+| N_MODULES=2 EVENTS=8 | pass | pass | pass | pass |
+| N_MODULES=2 EVENTS=16 | pass | pass | pass | pass |
+| N_MODULES=2 EVENTS=32 | pass | pass | pass | pass |
+| N_MODULES=3 EVENTS=4 | pass | pass | pass | pass |
+| N_MODULES=3 EVENTS=8 | pass | pass | pass | pass |
+| N_MODULES=3 EVENTS=16 | pass | pass | pass | pass |
+| N_MODULES=3 EVENTS=32 | pass | pass | pass | pass |
+
+### Event buffer layout
+
+The whole event buffer is past what this machine can route, at its default size and still at its smallest, N_MODULES 1 and EVENTS 4, where the flow's synthesis step counts 78,790 cells on commit 2b59a10 (41,027 of them in the copy).
+`make pnr` therefore lays out four of its units at that size, from the same config.mk and SDC as the concentrator's units, and between them they hold all five macros and the large logic.
+The input unit (3,765 cells at that size), the trigger (1,934), the timer (829) and the top level are in no layout, and a path between two units is timed only against the SDC's port budgets on each side (`target:evb-layout`).
+The flow's macro placer places the macros with the 2 um halo of config.mk, and the platform's power grid straps each macro on M4 and M5.
+The hold repair keeps 30 ps to spare in these runs (HOLD_SLACK_MARGIN in syn/config.mk), because the first ring run lost 15 ps of its repaired hold in routing on an input path into a macro data pin.
+
+| unit | top and parameters | commit | cells (synthesis / layout) | area (um2) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | DRC | hold buffers | time | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| evb_ring | vae_evb_ring, N_MODULES 1, its three fakeram7_2048x39, utilization 25% | b5ae86e | 6,004 / 11,587 | 11,466.5 | 26.0% | +5.2 / +1,042.7 | +83.2 / +10.9 | 0 | 0 | 5,181 | 2 h 02 min from clock-tree synthesis | pass |
+| evb_store_readout | vae_evb_store_readout (syn/vae_evb_store_readout.sv), EVENTS 4, the store with its two fakeram7_256x256 beside the readout | b834038 | 11,781 / 15,516 | 7,364.2 | 41.8% | +280.1 / +737.7 | +81.7 / +7.8 | 0 | 0 | 3,861 | 1 h 20 min | pass |
+| evb_cfg | vae_evb_cfg, N_MODULES 1, EVENTS 4 | 1724a55 | 13,549 / no result | | | | | | | 803 in clock-tree synthesis | over 1 h 40 min, in detailed routing at the end of the session | no result |
+| evb_pack | vae_evb_pack, N_MODULES 1 | e13febe | 38,311 / no result | | | | | | | 14,594 in clock-tree synthesis | over 1 h 35 min, in global routing at the end of the session | no result |
+The ring's RTL is unchanged since commit b5ae86e, apart from its RAM wrapper, which now reaches the same fakeram7_2048x39 through one more level of generate hierarchy. The RTL of the other three units is that of the event buffer on main.
+The first evb_ring run, without the hold margin, routed with 0 unrouted nets and 0 DRC violations and met setup (+178.5 ps at WC, +1,119.5 at BC), but missed hold at BC by -15.0 ps on an input path from `i_row` into a macro data pin, after the repair before routing had met it. The second run went on from its placement with the margin and passes. Its worst setup path, from the input `i_crossing` to a macro address pin, meets WC by only +5.2 ps, so the ring's port budget from the timer is where a whole-block layout would be tight.
+evb_store_readout ran before the margin was set and passed in its first start. Its 320 store macro data pins, which miss hold by -20.9 ps before clock-tree synthesis in `make synth BLOCK=evb`, meet it after the flow's hold repair.
+evb_cfg and evb_pack were started on the final RTL beside the other runs, the gate-level checks, the sweep and a CI run, with two and four threads, and were still running when the session ended, so they have no result (`target:pnr-evb-cfg`, `target:pnr-evb-pack`). evb_cfg met setup after clock-tree synthesis (+201.2 ps at WC) and had 1,187 router violations at 80% of its second detailed-routing iteration, and evb_pack met setup after clock-tree synthesis (+704.1 ps at WC) with 14,594 hold buffers.
 
 ## Known issues
 
