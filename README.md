@@ -98,7 +98,7 @@ For the event buffer, the release passed:
 For the event buffer, the release did not pass:
 
 - a layout of the whole block with its macros. At N_MODULES 1 and EVENTS 4 it is still 78,790 cells, past what this machine can route, so its units are laid out instead, and the input unit, the trigger, the timer and the top level are in no layout (`target:evb-layout`).
-- `make pnr` for the copy (evb_pack) and the register unit (evb_cfg). Both runs were started on the final RTL and were still in routing at the end of the session, so they have no result (`target:pnr-evb-pack`, `target:pnr-evb-cfg`).
+- `make pnr` for the copy (evb_pack) and the register unit (evb_cfg). Both runs were started on the final RTL and were still in detailed routing at the end of the session, so they have no result (`target:pnr-evb-pack`, `target:pnr-evb-cfg`).
 - hold at BC before clock-tree synthesis in `make synth BLOCK=evb` (-20.9 ps on the 320 store macro data pins), which the flow's hold repair closes in the layout of the store (+7.8 ps)
 - the CI time aim of half an hour: the last run took 37.5 minutes on eight cores beside layouts and 238 CPU minutes, so two cores need about two hours (`weakness:ci-two-cores`)
 
@@ -410,13 +410,13 @@ The hold repair keeps 30 ps to spare in these runs (HOLD_SLACK_MARGIN in syn/con
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | evb_ring | vae_evb_ring, N_MODULES 1, its three fakeram7_2048x39, utilization 25% | b5ae86e | 6,004 / 11,587 | 11,466.5 | 26.0% | +5.2 / +1,042.7 | +83.2 / +10.9 | 0 | 0 | 5,181 | 2 h 02 min from clock-tree synthesis | pass |
 | evb_store_readout | vae_evb_store_readout (syn/vae_evb_store_readout.sv), EVENTS 4, the store with its two fakeram7_256x256 beside the readout | b834038 | 11,781 / 15,516 | 7,364.2 | 41.8% | +280.1 / +737.7 | +81.7 / +7.8 | 0 | 0 | 3,861 | 1 h 20 min | pass |
-| evb_cfg | vae_evb_cfg, N_MODULES 1, EVENTS 4 | 1724a55 | 13,549 / no result | | | | | | | 803 in clock-tree synthesis | over 1 h 40 min, in detailed routing at the end of the session | no result |
-| evb_pack | vae_evb_pack, N_MODULES 1 | e13febe | 38,311 / no result | | | | | | | 14,594 in clock-tree synthesis | over 1 h 35 min, in global routing at the end of the session | no result |
+| evb_cfg | vae_evb_cfg, N_MODULES 1, EVENTS 4 | 1724a55 | 13,549 / no result | | | | | | | 803 in clock-tree synthesis | over 2 h 15 min, in detailed routing at the end of the session | no result |
+| evb_pack | vae_evb_pack, N_MODULES 1 | e13febe | 38,311 / no result | | | | | | | 14,594 in clock-tree synthesis | over 1 h 45 min, in detailed routing at the end of the session | no result |
 
 The ring's RTL is unchanged since commit b5ae86e, apart from its RAM wrapper, which now reaches the same fakeram7_2048x39 through one more level of generate hierarchy. The RTL of the other three units is that of the event buffer on main.
 The first evb_ring run, without the hold margin, routed with 0 unrouted nets and 0 DRC violations and met setup (+178.5 ps at WC, +1,119.5 at BC), but missed hold at BC by -15.0 ps on an input path from `i_row` into a macro data pin, after the repair before routing had met it. The second run went on from its placement with the margin and passes. Its worst setup path, from the input `i_crossing` to a macro address pin, meets WC by only +5.2 ps, so the ring's port budget from the timer is where a whole-block layout would be tight.
 evb_store_readout ran before the margin was set and passed in its first start. Its 320 store macro data pins, which miss hold by -20.9 ps before clock-tree synthesis in `make synth BLOCK=evb`, meet it after the flow's hold repair. In this unit they are fed from its input ports through the SECDED encoders, where the block feeds them from the copy's store port flops.
-evb_cfg and evb_pack were started on the final RTL beside the other runs, the gate-level checks, the sweep and a CI run, with two and four threads, and were still running when the session ended, so they have no result (`target:pnr-evb-cfg`, `target:pnr-evb-pack`). evb_cfg met setup after clock-tree synthesis (+201.2 ps at WC) and had 1,187 router violations at 80% of its second detailed-routing iteration, and evb_pack met setup after clock-tree synthesis (+704.1 ps at WC) with 14,594 hold buffers.
+evb_cfg and evb_pack were started on the final RTL beside the other runs, the gate-level checks, the sweep and a CI run, with two and four threads, and were still running when the session ended, so they have no result (`target:pnr-evb-cfg`, `target:pnr-evb-pack`). evb_cfg met setup after clock-tree synthesis (+201.2 ps at WC) and had 513 router violations after its second detailed-routing iteration, and evb_pack met setup after clock-tree synthesis (+704.1 ps at WC) with 14,594 hold buffers and had begun detailed routing.
 
 ## Known issues
 
