@@ -171,8 +171,8 @@ module vae_swap
   assign o_refused = at_swap && !accept;
   assign o_pending = state_r.pending && !at_swap;
   assign o_busy = (state_r.busy && !busy_end) || accept;
-  assign o_last_refused = state_r.last_refused;
-  assign o_reason = state_r.reason;
+  assign o_last_refused = at_swap ? !accept : state_r.last_refused;
+  assign o_reason = (at_swap && !accept) ? check_r : state_r.reason;
   assign o_settings_stall = state_r.pending;
   assign o_bank_stall = state_r.pending || state_r.hold > HOLD_W'(1)
       || (state_r.hold == HOLD_W'(1) && !boundary);
