@@ -83,6 +83,7 @@ module vae_apb
   logic stall;
   logic error;
   logic complete;
+  logic orphan;
   logic write;
   logic [31:0] read_nxt;
   logic [31:0] read_r;
@@ -304,8 +305,12 @@ module vae_apb
       .o_mismatch(mismatch[2])
   );
 
+  // An access phase with no decode behind it was cut by a reset, or set up during one. It
+  // completes with PSLVERR so that the requester knows it was not carried out.
+  assign orphan = i_psel && i_penable && !decode_r.valid;
+
   assign o_pready = ready_q && !(access && stall);
-  assign o_pslverr = complete && error;
+  assign o_pslverr = ready_q && ((complete && error) || orphan);
   assign o_prdata = (decode_r.target == REG_SHADOW_WORD || decode_r.target == REG_ACTIVE_WORD)
       && !decode_r.error ? i_bank_read_data : read_r;
 

@@ -42,6 +42,7 @@ module vae_apb_completer #(
   logic stall;
   logic error;
   logic complete;
+  logic orphan;
   logic ready_q;
   logic [1:0] mismatch;
   logic [DATA_W-1:0] read_r;
@@ -98,8 +99,12 @@ module vae_apb_completer #(
   );
 
   // OUTPUTS
+  // An access phase with no transfer behind it was cut by a reset, or set up during one. It
+  // completes with PSLVERR so that the requester knows it was not carried out.
+  assign orphan     = i_psel && i_penable && !transfer_r.valid;
+
   assign o_pready   = ready_q && !(access && stall);
-  assign o_pslverr  = complete && error;
+  assign o_pslverr  = ready_q && ((complete && error) || orphan);
   assign o_prdata   = read_r;
   assign o_decode   = transfer_r.decode;
   assign o_write    = complete && transfer_r.write && !error;
