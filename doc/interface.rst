@@ -120,6 +120,7 @@ We call the first cycle of crossing c (its phase 0) the boundary of crossing c.
 A strobe is expected on the pin in the last cycle of a crossing (phase 8), so that the sampled strobe falls on phase 0.
 A strobe on the pin in any other phase is a strobe error.
 It is counted and sets ``IRQ_STATUS.STROBE``, and it does not move the phase.
+A strobe error on the pin in cycle t counts on ``STROBE_ERR`` and sets ``IRQ_STATUS.STROBE`` in cycle t + 1, so a read whose setup phase is in cycle t + 2 or later sees it.
 A missing strobe is not an error and the timer keeps running.
 When three consecutive strobes, none of them in phase 8, all arrive on the pin in the same wrong phase p, the timer relocks.
 The count of such strobes starts again at every relock boundary, so each relock needs three strobes of its own.
@@ -173,6 +174,7 @@ While searching, every valid word whose bits 63:48 equal the sync pattern starts
 The candidate is good when its CRC matches.
 After a bad candidate the search resumes with the next valid word.
 ``LOCK_COUNT`` consecutive good frames give lock.
+Valid words that start no candidate leave the run as it is, and a bad candidate ends it.
 While locked, every six valid words form a frame, and the frame is bad when its sync pattern or its CRC is wrong.
 A bad frame while locked is discarded and counted as a CRC error.
 ``UNLOCK_COUNT`` consecutive bad frames lose lock, count a lock loss and return to searching.
@@ -201,7 +203,7 @@ A mismatch masks the module for that crossing and counts one BX mismatch.
 Module m is read and checked in cycle P + 3m, with P the boundary of input crossing c.
 Its masked and misaligned bits in ``STATUS`` show the result to a read whose setup phase is in cycle P + 3m + 1 or later.
 A BX mismatch and a rising misaligned status count in cycle P + 3m + 1, on ``BX_MISMATCH`` and on the misaligned interrupt bit, and a read whose setup phase is in cycle P + 3m + 2 or later sees them.
-A relock boundary F in or before cycle P + 3m cuts the check of module m for crossing c.
+A relock boundary F in or before cycle P + 3m cuts the check of module m for a crossing c that started before F.
 Its slot is then not read, and its status bits, ``BX_MISMATCH``, the misaligned interrupt bit and its run of mismatches stay as they were.
 A check in cycle P + 3m before F shows and counts as above, also when its count cycle is F itself.
 The flush empties every slot, so a crossing after F that reads a slot from before F finds no valid frame.
@@ -278,7 +280,8 @@ A relock boundary R has no lane strobe.
 In cycle R the lanes still hold the words of the interrupted crossing, and from R + 1 until the next boundary they read zero.
 The boundaries after R are as usual.
 The fixed records in crossing c come from the input crossing whose due crossing is c, called the bound input crossing of c.
-There is none for crossings 1 to L, in the gap after L increases, and after a flush.
+There is none for crossings 1 to L - 1, in the gap after L increases, and after a flush.
+Input crossing 0 has every module masked.
 
 Slot map
 ~~~~~~~~
@@ -367,6 +370,7 @@ For each module, the allocation first drops every queued record whose deadline i
 A record is eligible in crossing c when c >= its input crossing + 3 and it is not dropped.
 E[m] is the number of unsent words of module m's eligible records.
 Only modules whose output-side mode is threshold take part, and P is the pool size of crossing c.
+A module that does not take part is visited as one with want = 0.
 
 1. Guarantee: a[m] = min(g[m], E[m]) for every taking part module.
 2. Deficit round robin, R = P - sum a. The allocator keeps a pointer ptr, a deficit D[m] and an in-turn bit across crossings, all reset to 0. It visits ptr, ptr + 1, ... (mod ``N_MODULES``), each module at most once, while R > 0. At a visit to m, with want = min(E[m] - a[m], cap[m] - a[m]):
@@ -377,6 +381,8 @@ Only modules whose output-side mode is threshold take part, and P is the pool si
    - otherwise R = 0 and the turn goes on in the next crossing.
 
 3. Fill: while R > 0, visit modules from ptr in the same order, each once, and give each t = min(E[m] - a[m], cap[m] - a[m], R). The fill changes neither ptr nor D.
+
+A flush leaves ptr, D and the in-turn bits as they are.
 
 Module m sends its first a[m] eligible words in queue order in crossing c.
 
@@ -410,10 +416,10 @@ Configuration and swaps
 Every setting has a shadow copy (written over APB), an input-active copy and an output-active copy (scheduler fields only).
 Software writes the shadow settings and the shadow weight bank, then writes ``SWAP_CMD``.
 
-- The swap is pending from the access cycle of the ``SWAP_CMD`` write (the cycle with ``i_penable`` and ``o_pready`` high) until the first boundary X at least 3 cycles later. A write whose setup phase is in phase 0 to 5 of crossing k therefore takes effect at X = k + 1, and one whose setup phase is in phase 6 to 8 at X = k + 2. A relock boundary counts as a boundary here, so a relock within two cycles of the access cycle moves X to the boundary after it.
+- The swap is pending from the access cycle of the ``SWAP_CMD`` write (the cycle with ``i_penable`` and ``o_pready`` high) until the cycle before X, the first boundary at least 3 cycles later. A write whose setup phase is in phase 0 to 5 of crossing k therefore takes effect at X = k + 1, and one whose setup phase is in phase 6 to 8 at X = k + 2. A relock boundary counts as a boundary here, so a relock within two cycles of the access cycle moves X to the boundary after it.
 - At X the shadow settings are checked (Checks). On success the input-active settings and, for a bank swap, the active bank switch at X. The output-active settings are used for crossings from X + L_new on. They switch in the boundary of crossing X + L_new - 1, where the allocation of crossing X + L_new starts, so a read of an output-active register whose setup phase is in that cycle or later returns the new value.
 - The swap is busy from X until crossing X + L_new starts. A refused swap is never busy.
-- A ``SWAP_CMD`` write while a swap is pending or busy returns PSLVERR and is ignored. A ``SWAP_CMD`` write of 0 does nothing.
+- A ``SWAP_CMD`` write while a swap is pending or busy returns PSLVERR and is ignored, whatever its value. At other times a write of 0 does nothing.
 - While a swap is pending and in boundary X itself, writes to the shadow settings and the shadow bank stall (PREADY low), so a stalled write completes in cycle X + 1 at the earliest. The stall covers X because the shadow settings are checked in that cycle. After an accepted bank swap, shadow-bank writes also stall until the boundary of X + 2. A refused swap sets no such hold.
 - An access that returns PSLVERR never stalls. It completes in its first access cycle, also at a shadow address while a swap is pending, in X and during the bank-write hold.
 
@@ -607,15 +613,15 @@ Global registers
    * - 0x00C
      - ``SWAP_CMD``
      - WO
-     - [0] settings, [1] bank
+     - [0] settings, [1] bank; reads return 0
    * - 0x010
      - ``SWAP_STATUS``
      - RO
-     - [0] pending, [1] busy, [2] active bank, [3] last swap refused, [7:4] reason code of the last refusal
+     - [0] pending, [1] busy, [2] active bank, 0 after reset, [3] last swap refused, [7:4] reason code of the last refusal
    * - 0x014
      - ``STATUS``
      - RO
-     - [2:0] locked, [6:4] masked in the last input crossing, [10:8] misaligned, [12] timer running
+     - [2:0] locked, [6:4] masked in the last input crossing, 0 until the module's first check after reset, [10:8] misaligned, [12] timer running
    * - 0x018
      - ``IRQ_STATUS``
      - W1C

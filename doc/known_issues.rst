@@ -9,6 +9,11 @@ Missed targets
 
 The concentrator has no missed target. The event buffer's are listed under Event buffer.
 
+Features not yet built
+----------------------
+
+- ``feature:uplink-framer``: the requirements ask for a radiation-tolerant uplink framer with FEC next to the event buffer, usable on its own. It is not built. It follows the event buffer's release in the build order, and the work since that release has gone to faults found at the ports of both blocks.
+
 Failing tests
 -------------
 

@@ -102,7 +102,7 @@ For the event buffer, the release did not pass:
 - hold at BC before clock-tree synthesis in `make synth BLOCK=evb` (-20.9 ps on the 320 store macro data pins), which the flow's hold repair closes in the layout of the store (+7.8 ps)
 - the CI time aim of half an hour: the last run took 37.5 minutes on eight cores beside layouts and 238 CPU minutes, so two cores need about two hours (`weakness:ci-two-cores`)
 
-The known-issues list holds no data corruption, no hang and no missing feature of either block.
+The known-issues list holds no data corruption and no hang of either block, and it lists the uplink framer with FEC, which the requirements ask for next to the event buffer, as a feature not yet built.
 
 ## Running
 
@@ -305,7 +305,7 @@ It has its own links, timer, APB port and counters, and it shares the concentrat
 - A latency ring of 512 crossings in nine one-port SECDED macros (fakeram7_2048x39 in synthesis), written in phases 0 to 3 with the tag word last, read in phases 4 to 8, with module delays 0 to 6, a tag and start check per row and single-bit correction. A relock that cuts a row write marks the row's tag word, so a cut row is never mixed with words of an earlier run.
 - L1A latency 8 to 500 crossings, a 24-bit event counter, misses counted and reported in the next header, L1A errors counted, and `o_busy` at a programmable store occupancy.
 - One event copied per crossing on its own cycle count, through one zero-suppression pipeline that takes the modules in successive cycles, with the settings of one crossing: off, raw or zero-suppressed (code above a per-cell threshold) per module, 7-bit codes packed continuously, a CRC-32 computed by the copy and stored with the packet, and a header-only packet when a relock cuts the copy.
-- An event store of two one-port macros (fakeram7_256x256 in synthesis), each row of which holds five SECDED words of a ten-word store row, for EVENTS packets of up to 45 words, and a readout that takes framing and length from the triplicated descriptor, sends a double-bit word as zero and keeps at least 95% of cycles busy under ready.
+- An event store of two one-port macros (fakeram7_256x256 in synthesis), each row of which holds five SECDED words of a ten-word store row, for EVENTS packets of up to 45 words, and a readout that takes framing and length from the triplicated descriptor, sends a double-bit word as zero and sends a word in every ready cycle while a second packet is stored behind the one being sent.
 - Shadow settings with an apply command at a crossing boundary, triplicated control state, counters and an interrupt.
 - Parameters N_MODULES (1 to 3, default 3) and EVENTS (4, 8, 16 or 32, default 32).
 
@@ -340,7 +340,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 |---|---|---|---|
 | every valid L1A gives one packet in L1A order or one counted miss reported in the next header, over 100,000 crossings with L1As at 1 in 40 crossings on average, bursts past the store depth, random backpressure with long stalls, a BCR, a link loss, a realignment and an L1_LATENCY change | all | 2,675 packets and 5 misses for 2,680 valid L1As (39 L1A errors), every packet equal to the model and every gap in the event numbers equal to the next header's miss field | `make test` (evb:long_100k) |
 | packets equal to the bit-exact model, every CRC checked by the testbench receiver | all | 26,858 packets in 64 cases equal to the model word for word, each at its first-word cycle, 19,903 APB results, and `o_irq` compared in every cycle | `make test` (every evb case) |
-| cycles carrying a word while ready is high and a packet is stored | >= 95% | 99.9% (34,265 of 34,285 cycles) in evb:long_100k, 100.0% in evb:l1a_flood | `make test` (evb:long_100k, evb:l1a_flood) |
+| cycles carrying a word while ready is high and a packet is stored | >= 95% | 99.9% (34,265 of 34,285 cycles) in evb:long_100k, with L1As at 1 in 40 crossings on average and bursts past the store depth, and ready low for a random 0 to 60% of cycles, or for 20 to 200 crossings at a time in about one stretch in ten; 100.0% in evb:l1a_flood, with an L1A in every crossing while ready is low until the store is full, and ready high for the drain | `make test` (evb:long_100k, evb:l1a_flood) |
 | sampled L1A to the first header word, empty store, ready high | at most 45 cycles, exact figure in the specification | 37 cycles for a 45-word packet (the specification's P1 + 23 + R), and every first word of every case at the cycle the model gives | `make test` (evb:packet_sizes, every evb case) |
 | packets differing from the model with one TMR upset per crossing and one single-bit RAM error per 64 crossings over the ring and the store | 0 | 0 of 326 packets, with 2,980 upsets and 46 RAM errors over 3,020 crossings | `make test` (evb:upsets) |
 | double-bit errors in ring words, the BX word and stored words (header, length and trailer included) | the flags and zero words of the specification and nothing else | pass, the receiver's CRC check fails exactly on the packets with a zeroed word | `make test` (evb:ram_errors) |
