@@ -100,7 +100,7 @@ In the first cycle with ``i_rst_n`` low, before the first reset edge, every outp
 An APB access phase in that cycle can therefore complete with PREADY high.
 Its write is lost to the reset, and its read data is from before the reset.
 An access whose setup phase falls in a cycle with ``i_rst_n`` low is not decoded, and an access that is still stalled at the first reset edge is dropped.
-If the requester holds either into the first cycle with ``i_rst_n`` high, it completes in the second with read data zero, no PSLVERR and no effect.
+If the requester holds either into the first cycle with ``i_rst_n`` high, it completes in the second with PSLVERR, read data zero and no effect.
 
 After reset, ``o_pready`` is low in the first cycle with ``i_rst_n`` high and follows the access from the second.
 Apart from PREADY, the first cycle with ``i_rst_n`` high is an ordinary cycle, so an APB setup phase, a link word or a strobe on the pin in that cycle is taken.
@@ -419,6 +419,7 @@ Software writes the shadow settings and the shadow weight bank, then writes ``SW
 - The swap is pending from the access cycle of the ``SWAP_CMD`` write (the cycle with ``i_penable`` and ``o_pready`` high) until the cycle before X, the first boundary at least 3 cycles later. A write whose setup phase is in phase 0 to 5 of crossing k therefore takes effect at X = k + 1, and one whose setup phase is in phase 6 to 8 at X = k + 2. A relock boundary counts as a boundary here, so a relock within two cycles of the access cycle moves X to the boundary after it.
 - At X the shadow settings are checked (Checks). On success the input-active settings and, for a bank swap, the active bank switch at X. The output-active settings are used for crossings from X + L_new on. They switch in the boundary of crossing X + L_new - 1, where the allocation of crossing X + L_new starts, so a read of an output-active register whose setup phase is in that cycle or later returns the new value.
 - The swap is busy from X until crossing X + L_new starts. A refused swap is never busy.
+- A read whose setup phase is in X sees the outcome in ``SWAP_STATUS`` (busy, or last refused with its reason) and, after an accepted swap, the new input-active settings and active bank. A refusal counts on ``SWAP_REFUSED`` and sets ``IRQ_STATUS.SWAP_REFUSED`` at the edge that ends X.
 - A ``SWAP_CMD`` write while a swap is pending or busy returns PSLVERR and is ignored, whatever its value. At other times a write of 0 does nothing.
 - While a swap is pending and in boundary X itself, writes to the shadow settings and the shadow bank stall (PREADY low), so a stalled write completes in cycle X + 1 at the earliest. The stall covers X because the shadow settings are checked in that cycle. After an accepted bank swap, shadow-bank writes also stall until the boundary of X + 2. A refused swap sets no such hold.
 - An access that returns PSLVERR never stalls. It completes in its first access cycle, also at a shadow address while a swap is pending, in X and during the bank-write hold.
@@ -466,10 +467,13 @@ A refused swap keeps every active setting and the bank, and counts one refused s
 Latency changes
 ~~~~~~~~~~~~~~~
 
-When L decreases at X, fixed records of input crossings before X that are due at or after X + L_new are discarded, one count per module record on ``FIXED_DISCARD``.
-The record of module m due in crossing d is discarded when the record of the same module from input crossing c = d - L_new takes its place in the ring, and it is counted in cycle P + 3m + 16, with P the boundary of crossing c.
-A register read returns the count when its setup phase is in cycle P + 3m + 17 or later.
-A flush at a relock boundary F discards without counting the records whose count cycle is F or later, so unlike a weight error a discard whose count cycle is F itself is not counted.
+When L decreases at X, fixed records of input crossings before X that are due at or after X + L_new are discarded, one count per module record on ``FIXED_DISCARD``, whatever later swaps do.
+None of them is sent, because crossing d carries only the fixed records of input crossing d - L, with L the output-active latency of crossing d.
+The record of module m due in crossing d is counted when a record of the same module with due crossing d takes its place in the ring, in cycle P + 3m + 16, with P the boundary of that record's input crossing c.
+This is c = d - L_new, unless a later swap has changed L by crossing c.
+When no record takes its place, it is counted in phase 8 of crossing d - 1, the cycle in which the lane words of crossing d are loaded.
+A register read returns the count when its setup phase is in the cycle after its count cycle or later.
+A flush at a relock boundary F discards without counting the records whose count cycle is F or later, so unlike a weight error a discard whose count cycle is F itself is not counted. A relock that cuts crossing d - 1 before its phase 8 therefore discards the record due in d uncounted.
 When L increases, crossings X + L_old to X + L_new - 1 have no bound input crossing.
 
 Weight banks
