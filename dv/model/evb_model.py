@@ -860,6 +860,14 @@ class Model(case_file.ApbMaster):
         self.upsets = 0
 
     # APB MASTER
+    # The shared master completes an access set up in reset without an error, but the event
+    # buffer answers every access that it did not decode with PSLVERR.
+    def apb_cycle(self, t, ready, reset):
+        super().apb_cycle(t, ready, reset)
+        op = self.apb_current
+        if op is not None and not op["decoded"]:
+            op["err"] = 1
+
     def apb_read(self, t, addr):
         if self.apb_next in self.sum_reads:
             self.sum_reads[self.apb_next] = self.upsets
@@ -1098,10 +1106,12 @@ class Model(case_file.ApbMaster):
         self.reset_state()
         self.upsets = 0
         self.counts = {}
+
+        # A write still stalled at the reset edge is dropped and completes after the reset with PSLVERR
         op = self.apb_current
         if op is not None and op["decoded"] and op["setup"] < t:
             op["decoded"] = False
-            op["rdata"], op["err"] = 0, 0
+            op["rdata"], op["err"] = 0, 1
 
     # EXPECTATION
     def expectation(self, last):

@@ -1159,6 +1159,105 @@ def case_irq_apply_edges(s):
     s.require(check)
 
 
+def case_apb_reset_cut(s):
+    n, events = s.n_modules, s.events
+    reset_values = {G_L1_LATENCY: 100, G_BCR: 0, G_LINK: 0x33, G_BUSY: events, page(0, 0x00): mode_word(2),
+                    page(0, 0x44): 0}
+    cut = []  # operation and the cycle it completes in, with PSLVERR
+    kept = []  # operation, completion cycle and read data of an access phase in the first reset cycle
+    unchanged = []  # read after a lost write, and the reset value it returns
+
+    def active(addr):
+        return addr + (0x20 if addr < 0x100 else 0x80)
+
+    def reset(k, p, cycles):
+        s.command("X", k, p, cycles)
+        return CYCLES * k + p + cycles + 1  # second cycle with i_rst_n high
+
+    def read_back(addr):
+        unchanged.append((s.read(addr), reset_values[addr]))
+        unchanged.append((s.read(active(addr)), reset_values[addr]))
+        s.read(APPLY_STATUS)
+
+    # STALLED WRITES CUT BY A RESET
+    # The APPLY access is in phase 1, so X is the next boundary and a shadow write stalls up to X + 1.
+    # The reset starts between the APPLY and X, in X itself, or lasts two cycles.
+    for k, addr, value, (reset_k, reset_p, cycles) in (
+            (4, page(0, 0x00), mode_word(1, 3), (4, 5, 1)),
+            (10, G_BUSY, events // 2, (11, 0, 1)),
+            (16, G_LINK, 0x5A, (16, 6, 2))):
+        s.at(k, 0)
+        s.apply()
+        cut.append((s.write(addr, value), reset(reset_k, reset_p, cycles)))
+        s.at(k + 3, 0)
+        read_back(addr)
+
+    # ACCESSES SET UP IN A RESET CYCLE
+    # The requester holds each one through the reset, in the first or a later cycle with i_rst_n low
+    for k, p, cycles, offset, access in (
+            (22, 3, 2, 0, ("R", ID)),
+            (26, 3, 2, 0, ("W", G_L1_LATENCY, 200)),
+            (30, 3, 2, 0, ("W", page(0, 0x44), 0x05050505)),
+            (34, 2, 3, 2, ("R", PARAMS)),
+            (38, 2, 1, 0, ("W", G_LINK, 0x5A)),
+            (42, 2, 1, 0, ("R", G_LINK))):
+        s.at(k, p + offset)
+        operation = s.read(access[1]) if access[0] == "R" else s.write(access[1], access[2])
+        cut.append((operation, reset(k, p, cycles)))
+        s.at(k + 2, 0)
+        s.read(ID)
+        if access[0] == "W":
+            read_back(access[1])
+
+    # ACCESS PHASE IN THE FIRST RESET CYCLE
+    # It completes there, the read with the value from before the reset and the write lost
+    s.at(46, 4)
+    kept.append((s.read(ID), CYCLES * 46 + 5, em.ID_VALUE))
+    reset(46, 5, 2)
+    s.at(50, 4)
+    kept.append((s.write(G_BCR, 5), CYCLES * 50 + 5, 0))
+    reset(50, 5, 2)
+    s.at(52, 0)
+    read_back(G_BCR)
+
+    # ORDINARY TRAFFIC AFTER
+    modes = {m: mode_word(1 + m % 2) for m in range(n)}
+    s.settings(54, 0, latency=20, modes=modes)
+    s.read(ID)
+    s.read(G_L1_LATENCY)
+    s.at(56, 0)
+    s.read(0x060)
+    for m in range(n):
+        s.read(page(m, 0x80))
+    s.stream(54, 110, range(n), shower_source(s))
+    for k in range(74, 86, 2):
+        s.l1a(k, 4)
+    s.at(102, 0)
+    s.counters()
+    s.command("Q", 110)
+
+    def check(model, expect):
+        ops = model.apb_ops
+        for operation, done in cut:
+            op = ops[operation]
+            if (op["done"], op["err"], op["rdata"]) != (done, 1, 0):
+                raise ValueError("access %d held over a reset completes in cycle %d with PSLVERR %d and data %08x, "
+                                 "expected cycle %d with PSLVERR and zero" % (
+                                     operation, op["done"], op["err"], op["rdata"], done))
+        for operation, done, data in kept:
+            op = ops[operation]
+            if (op["done"], op["err"], op["rdata"]) != (done, 0, data):
+                raise ValueError("access %d in the first reset cycle completes in cycle %d with PSLVERR %d" % (
+                    operation, op["done"], op["err"]))
+        for operation, value in unchanged:
+            if ops[operation]["rdata"] != value or ops[operation]["err"]:
+                raise ValueError("read %d after a lost write returns %08x, expected the reset value %08x" % (
+                    operation, ops[operation]["rdata"], value))
+        return "%d accesses held over a reset with PSLVERR, %d completed in the first reset cycle, %d reads of " \
+            "reset values after them" % (len(cut), len(kept), len(unchanged))
+    s.require(check)
+
+
 CASES = {
     "basic": (3, 32, 1, case_basic),
     "basic_m1": (1, 32, 2, case_basic),
@@ -1191,6 +1290,8 @@ CASES = {
     "register_edges_m3": (3, 32, 43, case_register_edges),
     "irq_apply_edges": (3, 32, 44, case_irq_apply_edges),
     "irq_apply_edges_m1_e4": (1, 4, 45, case_irq_apply_edges),
+    "apb_reset_cut": (3, 32, 46, case_apb_reset_cut),
+    "apb_reset_cut_m1_e4": (1, 4, 47, case_apb_reset_cut),
     "long_100k": (3, 32, 21, case_long),
 }
 

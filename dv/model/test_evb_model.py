@@ -284,6 +284,66 @@ def test_pages_and_holes_return_pslverr(n_modules):
     assert model.read(gen.page(0, 0x03)) == (em.MODE_ZS, 0)
 
 
+# APB ACCESS HELD OVER A RESET
+def apb_result(expect, index):
+    """Read data, PSLVERR and completion cycle of one access from its A and E lines."""
+    data = err = done = None
+    for line in expect:
+        fields = line.split()
+        if fields[:2] == ["A", str(index)]:
+            data, err = int(fields[2], 16), int(fields[4])
+        elif fields[:2] == ["E", str(index)]:
+            done = em.CYCLES * int(fields[2]) + int(fields[3])
+    return data, err, done
+
+
+@pytest.mark.parametrize("start", [em.CYCLES * 2 + 5, em.CYCLES * 3])
+@pytest.mark.parametrize("cycles", [1, 2, 3])
+def test_stalled_write_cut_by_reset_completes_with_pslverr(start, cycles):
+    # APPLY access in crossing 2 phase 1, so X is crossing 3 phase 0 and the MODE write stalls through it
+    mode = gen.page(0, 0x00)
+    reset = ("X", start // em.CYCLES, start % em.CYCLES, cycles)
+    _, expect = run([("W", 2, 0, 0x00C, 1), ("W", 2, 2, mode, gen.mode_word(1, 3)), reset,
+                     ("R", 5, 0, mode), ("R", 5, 2, 0x010), ("Q", 8)])
+    assert apb_result(expect, 1) == (0, 1, start + cycles + 1)
+    assert apb_result(expect, 2)[:2] == (em.MODE_ZS, 0)
+    assert apb_result(expect, 3)[:2] == (0, 0)
+
+
+@pytest.mark.parametrize("cycles, offset", [(1, 0), (2, 0), (2, 1), (3, 2)])
+def test_read_set_up_in_reset_completes_with_pslverr_and_zero(cycles, offset):
+    _, expect = run([("X", 2, 3, cycles), ("R", 2, 3 + offset, 0x000), ("R", 4, 0, 0x000), ("Q", 6)])
+    assert apb_result(expect, 0) == (0, 1, em.CYCLES * 2 + 3 + cycles + 1)
+    assert apb_result(expect, 1)[:2] == (em.ID_VALUE, 0)
+
+
+@pytest.mark.parametrize("cycles, offset", [(1, 0), (2, 0), (3, 1)])
+def test_write_set_up_in_reset_completes_with_pslverr_and_no_effect(cycles, offset):
+    _, expect = run([("X", 2, 3, cycles), ("W", 2, 3 + offset, gen.G_L1_LATENCY, 200),
+                     ("R", 4, 0, gen.G_L1_LATENCY), ("Q", 6)])
+    assert apb_result(expect, 0) == (0, 1, em.CYCLES * 2 + 3 + cycles + 1)
+    assert apb_result(expect, 1)[:2] == (100, 0)
+
+
+def test_access_phase_in_the_first_reset_cycle_completes_there():
+    _, expect = run([("R", 2, 4, 0x000), ("X", 2, 5, 2), ("Q", 5)])
+    assert apb_result(expect, 0) == (em.ID_VALUE, 0, em.CYCLES * 2 + 5)
+    _, expect = run([("W", 2, 4, gen.G_BCR, 5), ("X", 2, 5, 2), ("R", 4, 0, gen.G_BCR), ("Q", 6)])
+    assert apb_result(expect, 0) == (0, 0, em.CYCLES * 2 + 5)
+    assert apb_result(expect, 1)[:2] == (0, 0)
+
+
+def test_setup_in_the_first_cycle_after_reset_is_decoded():
+    _, expect = run([("X", 2, 3, 2), ("R", 2, 5, 0x000), ("Q", 5)])
+    assert apb_result(expect, 0) == (em.ID_VALUE, 0, em.CYCLES * 2 + 6)
+
+
+@pytest.mark.parametrize("name", ["apb_reset_cut", "apb_reset_cut_m1_e4"])
+def test_apb_reset_cut_case_meets_its_rules(name):
+    scenario, _, _ = gen.build(name)
+    assert scenario.results[0].startswith("9 accesses held over a reset with PSLVERR, 2 completed in the first")
+
+
 # CUT MARK
 def scenario_run(build_case, n_modules=3, seed=1):
     s = gen.Scenario(n_modules, 32, seed)

@@ -208,6 +208,10 @@ module vae_evb_tb_cover
       i_psel && !i_penable ##1 i_psel && i_penable && i_pwrite && !o_pready);
   cp_irq : cover property (disable iff (!i_rst_n) o_irq);
 
+  // Access held from the last reset cycle into its PSLVERR completion
+  cp_apb_reset_held : cover property (i_psel && !i_rst_n ##1 i_psel && i_rst_n && !o_pready
+                                      ##1 apb_done && o_pslverr);
+
   // INTERRUPT BITS READ
   cp_irq_strobe : cover property (disable iff (!i_rst_n) irq_read[0]);
   cp_irq_l1a_error : cover property (disable iff (!i_rst_n) irq_read[1]);
