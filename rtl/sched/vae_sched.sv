@@ -35,8 +35,10 @@ module vae_sched
 );
 
   crossing_t building;
+  logic at_commit;
 
-  assign building = i_crossing + CROSS_W'(1);
+  assign building  = i_crossing + CROSS_W'(1);
+  assign at_commit = i_run && (i_phase == PHASE_W'(PH_COMMIT));
 
   // FIXED RINGS
   logic bound;
@@ -59,6 +61,8 @@ module vae_sched
       .i_topn_tag     (i_topn_tag),
       .i_topn_words   (i_topn_words),
       .i_read_crossing(building),
+      .i_read_latency (i_out_latency),
+      .i_commit       (at_commit),
       .o_bound        (bound),
       .o_bound_bx     (bound_bx),
       .o_present      (present),

@@ -13,6 +13,8 @@ module vae_ring
     input  tag_t                                                              i_topn_tag,
     input  logic       [FIXED_WORDS_MAX-1:0][         LANE_W-1:0]             i_topn_words,
     input  crossing_t                                                         i_read_crossing,
+    input  logic       [          LAT_W-1:0]                                  i_read_latency,
+    input  logic                                                              i_commit,
     output logic                                                              o_bound,
     output bx_t                                                               o_bound_bx,
     output logic       [      N_MODULES-1:0]                                  o_present,
