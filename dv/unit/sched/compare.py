@@ -43,10 +43,16 @@ def main():
                 print(f"{label}: {where}: expected {' '.join(expected[key])}")
                 print(f"{label}: {where}: actual   {' '.join(got) if got else 'missing'}")
     for key in sorted(actual, key=lambda k: k[1]):
-        if key[0] == 'S' and key not in expected:
+        if key in expected:
+            continue
+        if key[0] == 'S':
             failures += 1
             if failures <= 20:
                 print(f"{label}: cycle {key[1]}: SEU flags {actual[key][0]} without an upset")
+        elif key[0] == 'D':
+            failures += 1
+            if failures <= 20:
+                print(f"{label}: cycle {key[1]}: {actual[key][0]} fixed discards, none expected")
     if len(sys.argv) > 4:
         n_modules = int(sys.argv[4])
         beyond = shares(actual, n_modules, 2)

@@ -7,6 +7,7 @@ every lane word of every crossing is predicted.
 """
 
 import argparse
+import collections
 import random
 import sys
 
@@ -14,11 +15,12 @@ DISABLED, ENCODER, TOPN, THRESHOLD = 0, 1, 2, 3
 REGION_ENTRIES = 256
 DESCRIPTORS = 16
 BX_MAX = 3563
+END_RESET = 5  # the testbench resets over the last cycles of a case
 
 # triplicated registers of the scheduler, in the order the testbench numbers them
 RING_ENTRIES = 16
 GLOBAL_TARGETS = 7 + RING_ENTRIES
-MODULE_TARGETS = 4 + DESCRIPTORS + RING_ENTRIES + 6
+MODULE_TARGETS = 4 + DESCRIPTORS + RING_ENTRIES + 7
 
 
 def fixed_words(mode, top_n):
@@ -75,6 +77,8 @@ class Scenario:
         self.mask_fn = None  # (m, c) -> masked, instead of mask_prob
         self.upsets = []  # (cycle, target, copy, bit)
         self.required = set()  # model events the case must reach
+        self.bound_expect = {}  # crossing -> bound input crossing or None, as worked out by hand
+        self.discard_expect = None  # total fixed discards, as worked out by hand
 
     def input_settings(self, c):
         chosen = self.swaps[0][1]
@@ -89,6 +93,11 @@ class Scenario:
             if i == 0 or sx + s.latency <= x:
                 chosen = s
         return chosen
+
+    def latency_after(self, c):
+        """Latency of the first swap after input crossing c."""
+        later = [s.latency for x, s in self.swaps if x > c]
+        return later[0] if later else None
 
     def skipped(self, cycle):
         """Cycles cut from the crossing before a relock boundary."""
@@ -105,15 +114,15 @@ def upset_groups(n_modules):
 
     Shared state counts on the global group: the record writer, the allocator's
     pointer and read control, the formatter and the crossing ring. A module's
-    queue pointers and descriptors count on the module. Its fixed ring entries
-    and allocation state are not plainly part of its queues, so either group
-    is accepted for them, but never both.
+    queue pointers and descriptors count on the module. Its fixed ring entries,
+    its unbound-record flag and its allocation state are not plainly part of its
+    queues, so either group is accepted for them, but never both.
     """
     groups = [[(0, 1)]] * GLOBAL_TARGETS
     for m in range(n_modules):
         own = [(1 << m, 0)]
         either = [(1 << m, 0), (0, 1)]
-        groups += [own] * (4 + DESCRIPTORS) + [either] * (RING_ENTRIES + 6)
+        groups += [own] * (4 + DESCRIPTORS) + [either] * (RING_ENTRIES + 7)
     return groups
 
 
@@ -192,9 +201,11 @@ class Model:
     def __init__(self, sc):
         self.sc = sc
         self.nm = sc.n_modules
-        self.rings = {}  # (m, due) -> record control, written by encoder-side beats
+        self.rings = {}  # (m, input crossing) -> record control, written by encoder-side beats
         self.ring_words = {}  # (m, input crossing) -> fixed words
-        self.cross_ring = {}  # due -> (crossing, bx)
+        self.cross_ring = {}  # input crossing -> (due, bx)
+        self.waiting = {}  # (m, due) -> newest record not yet sent, discarded or flushed
+        self.bound_of = {}  # crossing -> bound input crossing or None
         self.queues = [[] for _ in range(self.nm)]
         self.pending_flag = {}  # (m, header crossing) -> True
         self.cut_pending = [False] * self.nm
@@ -203,7 +214,7 @@ class Model:
         self.in_turn = [False] * self.nm
         self.prev_out_mode = [DISABLED] * self.nm
         self.trunc_events = []  # (cycle, m, count)
-        self.discard_events = []  # cycle
+        self.discard_events = []  # cycle of each fixed discard
         self.partial = {}  # (m, c) -> list of entries so far, ok flag
         self.reached = set()  # corner cases met, for the cases that require them
 
@@ -229,17 +240,20 @@ class Model:
 
     # events
     def enc_beat(self, cycle, f):
-        m, due = f['mod'], f['due']
-        old = self.rings.get((m, due))
-        if old is not None and old['crossing'] < f['crossing'] and old['mode'] in (ENCODER, TOPN):
+        m, c, due = f['mod'], f['crossing'], f['due']
+        # a record left by a latency decrease counts when a newer one with its due replaces it
+        old = self.waiting.get((m, due))
+        if old is not None and old['crossing'] < c and old['mode'] in (ENCODER, TOPN):
             self.discard_events.append(cycle)
+            if c != due - self.sc.latency_after(old['crossing']):
+                self.reached.add('replaced_by_other_latency')
         if f['mode'] == ENCODER:
             lat = f['latents']
-            self.ring_words[(m, f['crossing'])] = [
+            self.ring_words[(m, c)] = [
                 sum(lat[8 * w + i] << (4 * i) for i in range(8)) for w in range(2)] + [0] * 3
-        self.rings[(m, due)] = dict(crossing=f['crossing'], masked=f['masked'], werr=f['dbe'],
-                                    mode=f['mode'])
-        self.cross_ring[due] = (f['crossing'], f['bx'])
+        self.rings[(m, c)] = dict(due=due, masked=f['masked'], werr=f['dbe'], mode=f['mode'])
+        self.waiting[(m, due)] = dict(crossing=c, mode=f['mode'])
+        self.cross_ring[c] = (due, f['bx'])
 
     def topn_beat(self, f):
         self.ring_words[(f['mod'], f['crossing'])] = list(f['words'])
@@ -270,9 +284,14 @@ class Model:
             self.pending_flag[(m, c + 3)] = True
 
     def flush(self, cycle, x):
+        for (m, due), old in self.waiting.items():
+            if old['mode'] in (ENCODER, TOPN) and (
+                    due - old['crossing'] != self.sc.output_settings(due).latency):
+                self.reached.add('flushed_before_count')
         self.rings.clear()
         self.ring_words.clear()
         self.cross_ring.clear()
+        self.waiting.clear()
         for m in range(self.nm):
             count = sum(1 for r in self.queues[m] if not r['gone'])
             if count:
@@ -354,13 +373,26 @@ class Model:
                 a[m] += t
                 rest -= t
 
+        # binding by age: only input crossing x - L, and only when it is due in x
+        c = x - out.latency
+        bound = self.cross_ring.get(c)
+        if bound is not None and bound[0] != x:
+            bound = None
+        self.bound_of[x] = c if bound else None
+
+        # A record due in x of any other input crossing is discarded in the commit of x.
+        for m in range(self.nm):
+            old = self.waiting.pop((m, x), None)
+            if old is not None and old['crossing'] != c and old['mode'] in (ENCODER, TOPN):
+                self.discard_events.append(cycle)
+                self.reached.add('discard_without_replacement')
+
         # crossing header
-        bound = self.cross_ring.get(x)
         header = (2 << 30) | ((bound[1] if bound else 0) << 18)
         present = []
         for m in range(self.nm):
-            rec = self.rings.get((m, x)) if bound else None
-            if rec is not None and rec['crossing'] != bound[0]:
+            rec = self.rings.get((m, c)) if bound else None
+            if rec is not None and rec['due'] != x:
                 rec = None
             present.append(rec)
             masked = rec is None or rec['masked']
@@ -374,13 +406,11 @@ class Model:
             rec = present[m]
             for w in range(fw):
                 ok = rec is not None and not rec['masked']
-                words = self.ring_words.get((m, rec['crossing']), [0] * 5) if ok else [0] * 5
+                words = self.ring_words.get((m, c), [0] * 5) if ok else [0] * 5
                 lanes.append(words[w])
-            if fw:
-                if rec is not None and x - rec['crossing'] != out.latency:
-                    report[0] |= 1 << m
-                if bound and rec is None:
-                    report[1] |= 1 << m
+            # a bound record is exactly L old, so the late flag stays clear
+            if fw and bound and rec is None:
+                report[1] |= 1 << m
 
         # threshold words
         for m in range(self.nm):
@@ -445,7 +475,7 @@ class Model:
         return expected
 
 
-def write_files(sc, beats, expected, stim_path, expect_path):
+def write_files(sc, model, beats, expected, stim_path, expect_path):
     with open(stim_path, 'w') as out:
         out.write(f"P {sc.n_modules} {sc.n_lanes} {9 * sc.crossings}\n")
         for x in range(sc.crossings + 1):
@@ -475,6 +505,11 @@ def write_files(sc, beats, expected, stim_path, expect_path):
             out.write(f"L {x} {words}\n")
             out.write(f"R {x} {report[0]} {report[1]} {report[2]}\n")
             out.write(f"C {x} {trunc[0]} {trunc[1]} {trunc[2]} {discard}\n")
+        # every count in its own cycle, up to the reset at the end of the case
+        counts = collections.Counter(model.discard_events)
+        for cycle in sorted(counts):
+            if cycle < 9 * sc.crossings - END_RESET:
+                out.write(f"D {cycle} {counts[cycle]}\n")
         groups = upset_groups(sc.n_modules)
         for cycle, target, _, _ in sc.upsets:
             accepted = ' '.join(f"{mask}:{flag}" for mask, flag in groups[target])
@@ -577,9 +612,60 @@ def make_scenario(name, n_modules, n_lanes, seed):
             if fixed:
                 sc.missing_enc.add((fixed[0], c))
         add_upsets(sc, seed)
+    elif name.startswith('decrease'):
+        # L falls from 16 to 6 at crossing x and changes again at x + 7, the first boundary that
+        # the busy swap allows, so no record of L 6 takes the place of those due from x + 13 on.
+        # Every module sends a fixed record in every crossing.
+        if 1 + 2 * nm > n_lanes:
+            raise ValueError(f"{name} needs {1 + 2 * nm} lanes")
+        x = 81 if name == 'decrease_mode' else 80
+        second = 8 if name == 'decrease_replace' else 12
+        modes = [ENCODER] * nm
+        if name == 'decrease_mode':
+            modes = [TOPN] + [DISABLED] * (nm - 1)
+        sc.swaps = [(0, settings(16, [ENCODER] * nm)), (x, settings(6, modes, top_n=[5] * nm)),
+                    (x + 7, settings(second, modes, top_n=[5] * nm))]
+        sc.mask_fn = lambda m, c: False
+        sc.crossings = 130
+        # records of input crossings x - 10 to x - 1 were due in x + 6 to x + 15
+        replaced = 7 if name == 'decrease_flush' else 10
+        sc.discard_expect = (replaced + (1 if name == 'decrease_flush' else 0)) * nm
+        for d in range(x + 6, x + 13):
+            sc.bound_expect[d] = d - 6
+        sc.required = {'discard_without_replacement'}
+        if name == 'decrease_replace':
+            # input crossing 87 is due in 95 under L 8 and takes the place of the record of 79
+            sc.bound_expect.update({93: None, 94: None, 95: 87, 96: 88})
+            sc.required.add('replaced_by_other_latency')
+        elif name == 'decrease_flush':
+            # The relock boundary 94 cuts crossing 93 short of its commit, so the records due in
+            # 94 and 95 are lost without a count.
+            sc.flushes = {94}
+            sc.cut = {94: 8 if seed == 1 else 1 + (3 * seed) % 8}
+            sc.bound_expect.update({d: None for d in [93] + list(range(95, 106))})
+            sc.bound_expect[106] = 94
+            sc.required.add('flushed_before_count')
+            sc.discard_expect = 8 * nm
+        else:
+            sc.bound_expect.update({d: None for d in range(x + 13, x + 19)})
+            sc.bound_expect[x + 19] = x + 7
     else:
         raise ValueError(name)
     return sc
+
+
+def hand_checks(sc, model):
+    """Compares the model with the bindings and discard total that the case states."""
+    problems = []
+    for x, c in sorted(sc.bound_expect.items()):
+        if x not in model.bound_of:
+            problems.append(f"crossing {x} is never built")
+        elif model.bound_of[x] != c:
+            problems.append(f"crossing {x} bound to {model.bound_of[x]}, worked out {c}")
+    if sc.discard_expect is not None and len(model.discard_events) != sc.discard_expect:
+        problems.append(f"{len(model.discard_events)} fixed discards, "
+                        f"worked out {sc.discard_expect}")
+    return problems
 
 
 def main():
@@ -599,7 +685,12 @@ def main():
     if missing:
         print(f"{args.case}: the case never reaches {', '.join(sorted(missing))}")
         return 1
-    write_files(sc, beats, expected, args.stim, args.expect)
+    problems = hand_checks(sc, model)
+    if problems:
+        for problem in problems:
+            print(f"{args.case}: {problem}")
+        return 1
+    write_files(sc, model, beats, expected, args.stim, args.expect)
     return 0
 
 

@@ -72,6 +72,13 @@ run_case 2 5 random 4
 run_case 2 5 gap 2
 run_case 1 4 directed 1
 run_case 1 4 random 5
+run_case 3 7 decrease 1
+run_case 3 7 decrease_mode 1
+run_case 3 7 decrease_replace 1
+run_case 3 7 decrease_flush 1
+run_case 3 7 decrease_flush 2
+run_case 2 5 decrease 1
+run_case 1 4 decrease_replace 1
 
 echo "sched: $passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -12,7 +12,7 @@ module tb_sched
   localparam int unsigned RESET_CYCLES = 4;
   localparam int unsigned END_RESET = 5;  // starts in phase 4 of the last crossing
   localparam int unsigned GLOBAL_TARGETS = 7 + RING_DEPTH;
-  localparam int unsigned MODULE_TARGETS = 4 + DESCRIPTORS + RING_DEPTH + 6;
+  localparam int unsigned MODULE_TARGETS = 4 + DESCRIPTORS + RING_DEPTH + 7;
   localparam int unsigned TARGETS = GLOBAL_TARGETS + MODULE_TARGETS * N_MODULES;
 
   logic clk = 1'b0;
@@ -340,6 +340,7 @@ module tb_sched
     `TB_FLIP(ALLOC + 3, u_dut.u_alloc.g_plan[m].u_plan)
     `TB_FLIP(ALLOC + 4, u_dut.u_alloc.g_state[m].u_drr)
     `TB_FLIP(ALLOC + 5, u_dut.u_alloc.g_state[m].u_flags)
+    `TB_FLIP(ALLOC + 6, u_dut.u_ring.g_mod[m].u_stale)
   end
 
 `undef TB_FLIP
@@ -502,6 +503,7 @@ module tb_sched
       end
       for (int m = 0; m < N_MODULES; m++) trunc_total[m] += int'(trunc[m]);
       discard_total += int'(fixed_discard);
+      if (rst_n && (fixed_discard != '0)) $fwrite(out_fd, "D %0d %0d\n", cycle, fixed_discard);
       if (upset_now || (seu != '0) || seu_global)
         $fwrite(out_fd, "S %0d %0d:%0d\n", cycle, seu, seu_global);
       if (!upset_now && ((seu != '0) || seu_global)) seu_cycles++;
