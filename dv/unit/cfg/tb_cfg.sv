@@ -318,6 +318,7 @@ module tb_cfg;
 
   // EVENT MONITORS
   int refused_pulses = 0;
+  longint refused_cycle = -1;
   int fix_pulses = 0;
   int pass_pulses = 0;
   int dbe_pulses = 0;
@@ -340,7 +341,10 @@ module tb_cfg;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (swap_refused) refused_pulses++;
+      if (swap_refused) begin
+        refused_pulses++;
+        refused_cycle = cycle;
+      end
       if (scrub_fix) fix_pulses++;
       if (scrub_pass) pass_pulses++;
       if (scrub_dbe) dbe_pulses++;
@@ -397,6 +401,8 @@ module tb_cfg;
     test_swap_stopped();
     test_first_strobe();
     test_bank_hold_stopped();
+    test_status_in_x();
+    test_reset_held();
 
     $display("tb_cfg N_MODULES=%0d N_LANES=%0d: %0d checks, %0d errors", N_MODULES, N_LANES,
              checks, errors);

@@ -931,3 +931,152 @@ task automatic test_bank_hold_stopped();
   read_expect(12'h410, '0);
   read_expect(12'h810, preset);
 endtask
+
+// SWAP STATUS IN X
+// Swaps written with the timer stopped, so X = a + 3. A refused swap is followed by an accepted
+// one, and one register is read with its setup phase in X - 1, X or X + 1 of each.
+function automatic logic [31:0] swap_status(input bit pending, input bit busy, input bit bank_now,
+                                            input bit refused, input int reason);
+  return {24'd0, 4'(reason), refused, bank_now, busy, pending};
+endfunction
+
+function automatic string offset_name(input int offset);
+  if (offset == 0) return "";
+  return $sformatf(" %s %0d", offset < 0 ? "-" : "+", offset < 0 ? -offset : offset);
+endfunction
+
+task automatic refused_then_accepted(input logic [11:0] addr, input int offset);
+  longint a;
+  longint x;
+  int refused;
+  logic [31:0] want;
+  string what;
+
+  // latency 5 fails check 7
+  reset_stopped();
+  write_ok(12'h040, 32'd5);
+  refused = refused_pulses;
+  a = cycle + 3;
+  x = a + 3;
+  apb_at(a - 1, 1'b1, 12'h00C, 32'h3);
+  apb_at(x + offset, 1'b0, addr, '0);
+  what = $sformatf("read of 0x%03h set up in X%s of a refused swap", addr, offset_name(offset));
+  if (addr == 12'h010) want = offset < 0 ? swap_status(1, 0, 0, 0, 0) : swap_status(0, 0, 0, 1, 7);
+  else want = 32'd8;
+  check_eq(last_rdata, want, what);
+  check(!last_err, $sformatf("PSLVERR of the %s", what));
+  check_eq(32'(refused_pulses), 32'(refused + 1), "one refusal pulse");
+  check_eq(refused_cycle - a, x - a, "refusal pulse in X");
+  check_eq(bank, 1'b0, "bank kept after the refusal");
+
+  // latency 10 passes the checks
+  write_ok(12'h040, 32'd10);
+  refused = refused_pulses;
+  a = cycle + 3;
+  x = a + 3;
+  apb_at(a - 1, 1'b1, 12'h00C, 32'h3);
+  apb_at(x + offset, 1'b0, addr, '0);
+  what = $sformatf("read of 0x%03h set up in X%s of an accepted swap", addr, offset_name(offset));
+  if (addr == 12'h010) want = offset < 0 ? swap_status(1, 0, 0, 1, 7) : swap_status(0, 1, 1, 0, 7);
+  else want = offset < 0 ? 32'd8 : 32'd10;
+  check_eq(last_rdata, want, what);
+  check(!last_err, $sformatf("PSLVERR of the %s", what));
+  check_eq(32'(refused_pulses), 32'(refused), "no refusal pulse");
+  check_eq(bank_change_cycle - a, x - a, "bank switch in X");
+endtask
+
+task automatic test_status_in_x();
+  $display("swap status in X");
+  for (int offset = -1; offset <= 1; offset++) refused_then_accepted(12'h010, offset);
+  for (int offset = -1; offset <= 0; offset++) refused_then_accepted(12'h060, offset);
+endtask
+
+// ACCESS HELD OVER A RESET
+// The requester holds an access phase into the first cycles with i_rst_n high. Either a
+// shadow-bank write, stalled by a bank swap until a + 5, is cut by a reset from a + 4, or a read
+// or write is set up in the last reset cycle.
+typedef enum int {
+  HELD_STALLED_WRITE,
+  HELD_READ,
+  HELD_WRITE
+} held_e;
+
+task automatic negedge_in(input longint n);
+  do @(negedge clk); while (cycle < n);
+  check_eq(cycle, n, "stimulus cycle");
+endtask
+
+task automatic reset_held(input held_e kind, input int reset_cycles);
+  longint a;
+  longint first_reset;
+  string what;
+
+  what = $sformatf("%s over a %0d-cycle reset", kind.name(), reset_cycles);
+  reset_stopped();
+  a = cycle + 3;
+  if (kind == HELD_STALLED_WRITE) begin
+    apb_at(a - 1, 1'b1, 12'h00C, 32'h2);
+    first_reset = a + 4;
+    negedge_in(a + 2);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 12'h404;
+    pwdata = 32'h55;
+    negedge_in(a + 3);
+    penable = 1'b1;
+    @(posedge clk);
+    check(!pready, $sformatf("PREADY of the stalled write, %s", what));
+  end else begin
+    first_reset = a;
+  end
+
+  negedge_in(first_reset);
+  rst_n = 1'b0;
+  timer_start = 1'b0;
+  for (int n = 0; n < reset_cycles; n++) begin
+    if (n > 0) negedge_in(first_reset + n);
+    if (kind != HELD_STALLED_WRITE && n == reset_cycles - 1) begin
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = kind == HELD_WRITE;
+      paddr = kind == HELD_WRITE ? 12'h01C : 12'h000;
+      pwdata = '1;
+    end
+    @(posedge clk);
+    if (n > 0 || kind == HELD_STALLED_WRITE)
+      check(!pready, $sformatf("PREADY in reset cycle %0d, %s", n, what));
+  end
+
+  negedge_in(first_reset + reset_cycles);
+  rst_n = 1'b1;
+  penable = 1'b1;
+  @(posedge clk);
+  check(!pready, $sformatf("PREADY in the first cycle after reset, %s", what));
+  @(posedge clk);
+  check(pready, $sformatf("PREADY in the second cycle after reset, %s", what));
+  check(pslverr, $sformatf("PSLVERR in the second cycle after reset, %s", what));
+  check_eq(prdata, '0, $sformatf("PRDATA in the second cycle after reset, %s", what));
+  @(negedge clk);
+  psel = 1'b0;
+  penable = 1'b0;
+  pwrite = 1'b0;
+
+  check_eq(irq_enable, '0, $sformatf("o_irq_enable after the %s", what));
+  read_expect(12'h01C, '0);
+  read_expect(12'h010, '0);
+  read_expect(12'h404, '0);
+  for (int b = 0; b < 2; b++)
+    for (int w = 0; w < WORDS; w++)
+      check_eq(bank_word(b, w), '0, $sformatf("weight word after the %s", what));
+  read_expect(12'h000, 32'h5641_4501);
+endtask
+
+task automatic test_reset_held();
+  $display("access held over a reset");
+  for (int cycles = 1; cycles <= 2; cycles++) begin
+    reset_held(HELD_STALLED_WRITE, cycles);
+    reset_held(HELD_READ, cycles);
+    reset_held(HELD_WRITE, cycles);
+  end
+endtask

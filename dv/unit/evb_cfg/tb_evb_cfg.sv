@@ -335,6 +335,7 @@ module tb_evb_cfg;
     bit stall_pending;
     bit apply_now;
     bit complete;
+    bit orphan;
     bit error;
     bit do_write;
     bit clear;
@@ -384,6 +385,7 @@ module tb_evb_cfg;
 
     // APB response
     complete = 1'b0;
+    orphan = 1'b0;
     error = 1'b0;
     do_write = 1'b0;
     if (psel && penable) begin
@@ -401,15 +403,16 @@ module tb_evb_cfg;
           xfer_valid = 1'b0;
         end
       end else begin
-        // an access held over from reset
+        // an access held over a reset
+        orphan = ready;
         check_eq(pready, ready, "o_pready, access without a decoded setup phase");
         if (ready) begin
-          check_eq(pslverr, 1'b0, "o_pslverr, access without a decoded setup phase");
+          check_eq(pslverr, 1'b1, "o_pslverr, access without a decoded setup phase");
           check_eq(prdata, '0, "o_prdata, access without a decoded setup phase");
         end
       end
     end
-    if (!complete) check_eq(pslverr, 1'b0, "o_pslverr outside a completing access");
+    if (!complete && !orphan) check_eq(pslverr, 1'b0, "o_pslverr outside a completing access");
     if (!rst_n && in_reset_before) check_eq(pready, 1'b0, "o_pready in reset");
 
     if (rst_n && psel && !penable) begin

@@ -388,6 +388,78 @@ task automatic test_upsets();
   read_any(12'h044);
 endtask
 
+// ACCESS HELD OVER A SHORT RESET
+// Either a write stalled by APPLY is cut by a reset from the apply cycle a + 3 on, or a read or
+// write is set up in the last reset cycle. The requester holds the access phase into the first
+// cycles with i_rst_n high.
+typedef enum int {
+  HELD_STALLED_WRITE,
+  HELD_READ,
+  HELD_WRITE
+} held_e;
+
+task automatic negedge_in(input longint n);
+  do @(negedge clk); while (cycle < n);
+  check_eq(cycle, n, "stimulus cycle");
+endtask
+
+task automatic reset_held(input held_e kind, input int reset_cycles);
+  longint first_reset;
+  string what;
+
+  what = $sformatf("%s over a %0d-cycle reset", kind.name(), reset_cycles);
+  stop_timer();
+  if (kind == HELD_STALLED_WRITE) begin
+    write_ok(12'h00C, 32'h1);
+    first_reset = last_done_cycle + 3;
+    negedge_in(first_reset - 1);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = 1'b1;
+    paddr = 12'h044;
+    pwdata = 32'd12;
+  end else begin
+    first_reset = cycle + 1;
+  end
+
+  negedge_in(first_reset);
+  rst_n = 1'b0;
+  if (kind == HELD_STALLED_WRITE) penable = 1'b1;
+  for (int n = 0; n < reset_cycles; n++) begin
+    if (n > 0) negedge_in(first_reset + n);
+    if (kind != HELD_STALLED_WRITE && n == reset_cycles - 1) begin
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = kind == HELD_WRITE;
+      paddr = kind == HELD_WRITE ? 12'h01C : 12'h000;
+      pwdata = '1;
+    end
+    @(posedge clk);
+    if (kind == HELD_STALLED_WRITE)
+      check_eq(pready, 1'b0, $sformatf("PREADY in reset cycle %0d, %s", n, what));
+  end
+
+  negedge_in(first_reset + reset_cycles);
+  rst_n = 1'b1;
+  penable = 1'b1;
+  @(posedge clk);
+  check_eq(pready, 1'b0, $sformatf("PREADY in the first cycle after reset, %s", what));
+  @(posedge clk);
+  check_eq(pready, 1'b1, $sformatf("PREADY in the second cycle after reset, %s", what));
+  check_eq(pslverr, 1'b1, $sformatf("PSLVERR in the second cycle after reset, %s", what));
+  check_eq(prdata, '0, $sformatf("PRDATA in the second cycle after reset, %s", what));
+  @(negedge clk);
+  psel = 1'b0;
+  penable = 1'b0;
+  pwrite = 1'b0;
+
+  read_expect(12'h044, '0);
+  read_expect(12'h010, '0);
+  read_expect(12'h01C, '0);
+  check_eq(irq, 1'b0, $sformatf("o_irq after the %s", what));
+  read_expect(12'h000, 32'h5641_4502);
+endtask
+
 // RESET AND ACCESS
 task automatic test_reset_access();
   $display("reset and access");
@@ -408,7 +480,7 @@ task automatic test_reset_access();
   check_eq(pready, 1'b0, "PREADY in the first cycle after reset");
   @(posedge clk);
   check_eq(pready, 1'b1, "PREADY in the second cycle after reset");
-  check_eq(pslverr, 1'b0, "PSLVERR of the access held over reset");
+  check_eq(pslverr, 1'b1, "PSLVERR of the access held over reset");
   check_eq(prdata, '0, "PRDATA of the access held over reset");
   @(negedge clk);
   psel = 1'b0;
@@ -435,25 +507,11 @@ task automatic test_reset_access();
   release_with_read(12'h048, 32'h33);
   read_expect(12'h01C, '0);
 
-  // a read set up in the last reset cycle is not decoded
-  @(negedge clk);
-  rst_n = 1'b0;
-  @(negedge clk);
-  psel = 1'b1;
-  pwrite = 1'b0;
-  paddr = 12'h000;
-  @(negedge clk);
-  rst_n = 1'b1;
-  penable = 1'b1;
-  @(posedge clk);
-  check_eq(pready, 1'b0, "PREADY in the first cycle after reset");
-  @(posedge clk);
-  check_eq(pready, 1'b1, "PREADY of the read set up in reset");
-  check_eq(prdata, '0, "PRDATA of the read set up in reset");
-  @(negedge clk);
-  psel = 1'b0;
-  penable = 1'b0;
-  read_expect(12'h000, 32'h5641_4502);
+  for (int cycles = 1; cycles <= 2; cycles++) begin
+    reset_held(HELD_STALLED_WRITE, cycles);
+    reset_held(HELD_READ, cycles);
+    reset_held(HELD_WRITE, cycles);
+  end
 endtask
 
 // RANDOM TRAFFIC
