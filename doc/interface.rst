@@ -473,7 +473,8 @@ The record of module m due in crossing d is counted when a record of the same mo
 This is c = d - L_new, unless a later swap has changed L by crossing c.
 When no record takes its place, it is counted in phase 8 of crossing d - 1, the cycle in which the lane words of crossing d are loaded.
 A register read returns the count when its setup phase is in the cycle after its count cycle or later.
-A flush at a relock boundary F discards without counting the records whose count cycle is F or later, so unlike a weight error a discard whose count cycle is F itself is not counted. A relock that cuts crossing d - 1 before its phase 8 therefore discards the record due in d uncounted.
+A flush at a relock boundary F discards without counting the records whose count cycle is F or later, so unlike a weight error a discard whose count cycle is F itself is not counted.
+A relock that cuts crossing d - 1 before its phase 8 therefore discards the record due in d uncounted.
 When L increases, crossings X + L_old to X + L_new - 1 have no bound input crossing.
 
 Weight banks
@@ -764,7 +765,7 @@ These rules settle cases that the sections above leave open.
 - Every swap runs the checks on the shadow settings, a bank-only swap included. A bank-only swap is busy for the active L. A successful swap clears the last-refused bit and keeps the last reason code.
 - Every encoder-mode record reads all 163 words of its bank, so a double-bit error anywhere in the active bank zeroes that crossing's encoder records and sets their weight-error flags, masked modules included.
 - A shadow-bank write that stalled lands in the bank that is the shadow bank when it completes.
-- ``FIXED_DISCARD`` counts masked (zero) fixed records as well.
+- ``FIXED_DISCARD`` counts masked (zero) encoder and top-N records as well. A disabled or threshold-mode module has no fixed record, so it has none to discard.
 - ``IRQ_ENABLE`` stores only the bits of modules that exist.
 - One watchdog report can count several events, one for each module flag that is set.
 
