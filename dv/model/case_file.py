@@ -107,10 +107,10 @@ class ApbMaster:
             op["setup"] = t
 
             # A setup phase with i_rst_n low is not decoded, so the access
-            # returns zero data, no error and has no effect when it completes.
+            # returns zero data and PSLVERR and has no effect when it completes.
             op["decoded"] = not reset
             if not op["decoded"]:
-                op["rdata"], op["err"] = 0, 0
+                op["rdata"], op["err"] = 0, 1
                 return
 
             # A read is sampled in its setup cycle, so a change in its access

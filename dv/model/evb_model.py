@@ -862,12 +862,6 @@ class Model(case_file.ApbMaster):
     # APB MASTER
     # The shared master completes an access set up in reset without an error, but the event
     # buffer answers every access that it did not decode with PSLVERR.
-    def apb_cycle(self, t, ready, reset):
-        super().apb_cycle(t, ready, reset)
-        op = self.apb_current
-        if op is not None and not op["decoded"]:
-            op["err"] = 1
-
     def apb_read(self, t, addr):
         if self.apb_next in self.sum_reads:
             self.sum_reads[self.apb_next] = self.upsets

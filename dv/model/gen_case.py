@@ -1002,9 +1002,9 @@ def case_apb_after_reset(s):
     # SETUP PHASES WITH i_rst_n LOW
     # An access set up in a reset cycle is not decoded. The testbench holds
     # it into the first cycle with i_rst_n high, and it completes in the
-    # second with zero data and no effect. The setup phases fall in a held
-    # reset cycle, the last one, the only one of a one-cycle reset and the
-    # first one of a longer reset.
+    # second with PSLVERR, zero data and no effect. The setup phases fall in
+    # a held reset cycle, the last one, the only one of a one-cycle reset
+    # and the first one of a longer reset.
     d = c + 20
     held = [(d, 1, 6, 2, (G_LATENCY, 12)), (d + 12, 1, 4, 3, (0x000, None)), (d + 24, 3, 1, 0, (G_BCR, 5)),
             (d + 36, 2, 5, 0, (0x000, None))]
@@ -1877,8 +1877,9 @@ def case_reset_stalled_access(s):
 
     # STALLED WRITES
     # A settings write waits for a pending swap and a bank write for the
-    # hold of a bank swap. The reset starts while the write is stalled, or
-    # in the cycle that releases it, where the write completes and is lost.
+    # hold of a bank swap. The reset starts while the write is stalled, so
+    # the write is dropped and completes with PSLVERR after the reset, or in
+    # the cycle that releases it, where the write completes and is lost.
     for i, (kind, reference, offset, length) in enumerate(RESET_WRITES):
         setup = CYCLES * k + (2, 7)[i % 2]
         swap_cmd_at(s, setup, 1 if kind == "settings" else 2)
@@ -1895,7 +1896,10 @@ def case_reset_stalled_access(s):
             release = h
         start = {"a": a, "x": x_cycle, "h": h}[reference] + offset
         s.reset(start // CYCLES, start % CYCLES, length)
-        plan.append((index, start if release == start else start + length + 1, 0, 0))
+        if release == start:
+            plan.append((index, start, 0, 0))
+        else:
+            plan.append((index, start + length + 1, 0, 1))
 
         # The reads show that the write had no effect.
         s.cursor = start + length + 2
@@ -1916,7 +1920,7 @@ def case_reset_stalled_access(s):
         plan.append((s.read(before), start + lead, value, 0))
         s.reset(k, 4, length)
         s.cursor = start if lead < 0 else start + 1
-        plan.append((s.read(held), start + length + 1, 0, 0))
+        plan.append((s.read(held), start + length + 1, 0, 1))
         plan.append((s.read(0x000), None, ident, 0))
         k += 3
     s.command("Q", k + 2)
@@ -2024,6 +2028,260 @@ def case_stall_refused_bank(s):
 
 SWITCH_REGISTERS = (0x06C, page(0, 0x84), page(1, 0x88))
 SWITCH_RELOCKS = (None, -1, 0, 1)
+
+
+# SWAP OUTCOME IN X
+ID_VALUE = 0x56414501
+BANK_PROBE = 7  # bank word that tells the banks apart
+
+# Refused rounds: SWAP_CMD setup phase, first read relative to X, registers
+# read in turn (two cycles apart) and the check that refuses the swap.
+REFUSED_ROUNDS = (
+    (2, 0, (SWAP_STATUS, IRQ_STATUS, COUNTER["SWAP_REFUSED"]), 7),
+    (0, -1, (SWAP_STATUS, SWAP_STATUS, IRQ_STATUS), 6),
+    (5, 0, (IRQ_STATUS, SWAP_STATUS), 7),
+    (3, 0, (SWAP_STATUS, COUNTER["SWAP_REFUSED"]), 6),
+    (1, -1, (IRQ_STATUS, IRQ_STATUS), 7),
+    (4, 0, (COUNTER["SWAP_REFUSED"], COUNTER["SWAP_REFUSED"]), 6),
+    (4, -1, (COUNTER["SWAP_REFUSED"], COUNTER["SWAP_REFUSED"]), 7),
+    (7, 0, (SWAP_STATUS, SWAP_STATUS), 6),
+)
+
+# Accepted rounds, each after a refusal: SWAP_CMD bits, first read relative
+# to X and registers read in turn.
+ACCEPTED_ROUNDS = (
+    (3, -1, (SWAP_STATUS, SWAP_STATUS, 0x060, 0x800 + 4 * BANK_PROBE)),
+    (3, 0, (SWAP_STATUS, 0x060)),
+    (3, 0, (0x060, SWAP_STATUS)),
+    (1, 0, (page(0, 0xC0), page(0, 0x80))),
+    (1, 0, (page(0, 0x80), 0x068)),
+    (2, 0, (0x800 + 4 * BANK_PROBE, SWAP_STATUS)),
+    (2, 0, (SWAP_STATUS, 0x800 + 4 * BANK_PROBE)),
+    (3, 0, (0x068, 0x064)),
+)
+
+
+def refusing_settings(reason):
+    """Shadow writes that fail check 7 (L = 5) or check 6 first (DELAY 7 on module 0 as well)."""
+    writes = [(G_LATENCY, 5)]
+    writes.append((page(0, 0x00), mode_word(1, delay=7 if reason == 6 else 0)))
+    return writes
+
+
+class SwapOutcome:
+    """Swaps with reads around X and the values the swap rules give for them."""
+
+    def __init__(self, s):
+        self.s = s
+        self.expected = []  # (operation, value, mask, what)
+        self.reset()
+
+    def reset(self):
+        self.refusals = 0
+        self.reason = 0
+        self.refused_bit = 0
+        self.bank = 0
+        self.latency = 8
+        self.probe = [0, 0]  # BANK_PROBE word of each bank
+
+    def prepare(self, cycle, writes):
+        if self.s.cursor > cycle:
+            raise ValueError("APB traffic still runs at cycle %d" % cycle)
+        self.s.cursor = cycle
+        for addr, data in writes:
+            self.s.write(addr, data)
+
+    def swap(self, setup, bits, first, offset, reads):
+        swap_cmd_at(self.s, setup, bits)
+        x, _ = swap_marks(setup + 1, first)
+        self.s.cursor = x + offset
+        return x, [(self.s.read(addr), addr, offset + 2 * i) for i, addr in enumerate(reads)]
+
+    def status(self, pending, busy):
+        return pending | busy << 1 | self.bank << 2 | self.refused_bit << 3 | self.reason << 4
+
+    def refused(self, setup, first, offset, reads, reason):
+        """The IRQ bit is cleared and the refusing settings written in the cycles before setup."""
+        self.prepare(setup - 6, [(IRQ_STATUS, vm.IRQ_SWAP_REFUSED)] + refusing_settings(reason))
+        x, ops = self.swap(setup, 1, first, offset, reads)
+        before = self.status(1, 0), 0, self.refusals
+        self.refusals += 1
+        self.refused_bit, self.reason = 1, reason
+        outcome = self.status(0, 0), vm.IRQ_SWAP_REFUSED, self.refusals
+        for index, addr, shift in ops:
+            field = {SWAP_STATUS: 0, IRQ_STATUS: 1, COUNTER["SWAP_REFUSED"]: 2}[addr]
+
+            # The status shows the outcome from X, and the count and the
+            # interrupt bit land at the edge that ends X.
+            value = outcome if shift >= (0 if field == 0 else 1) else before
+            mask = vm.IRQ_SWAP_REFUSED if field == 1 else FULL
+            self.expected.append((index, value[field], mask, "refused, X %+d" % shift))
+        return x
+
+    def accepted(self, setup, bits, first, offset, reads, round_index):
+        """Valid settings, a new probe word in the shadow bank and the swap."""
+        latency = min(16, 9 + round_index) if bits & 1 else self.latency
+        writes = [(G_LATENCY, latency), (page(0, 0x00), mode_word(1, cal_shift=4 + round_index % 4)),
+                  (page(0, 0x40), 0x01020300 + round_index), (G_LINK, 0x211 + 0x111 * (round_index % 3)),
+                  (G_BCR, round_index), (0x400 + 4 * BANK_PROBE, 0xA5000000 + round_index)]
+        self.prepare(setup - 2 * len(writes), writes)
+        x, ops = self.swap(setup, bits, first, offset, reads)
+        before = {SWAP_STATUS: self.status(1, 0), 0x060: self.latency, 0x800 + 4 * BANK_PROBE: self.probe[self.bank]}
+        self.probe[self.bank ^ 1] = 0xA5000000 + round_index
+        self.refused_bit = 0
+        if bits & 1:
+            self.latency = latency
+        if bits & 2:
+            self.bank ^= 1
+        after = {SWAP_STATUS: self.status(0, 1), 0x060: self.latency, 0x800 + 4 * BANK_PROBE: self.probe[self.bank]}
+        for index, addr, shift in ops:
+            if addr in after:
+                value = after[addr] if shift >= 0 else before[addr]
+                self.expected.append((index, value, FULL, "accepted %d, X %+d" % (bits, shift)))
+        return x, self.latency
+
+    def check(self, model, expect):
+        for index, value, mask, what in self.expected:
+            seen = apb_result(expect, index)
+            if seen & mask != value & mask:
+                raise ValueError("operation %d (%s) reads %08x, the swap rules give %08x under %08x" % (
+                    index, what, seen, value, mask))
+        return "%d reads around X agree with the swap rules" % len(self.expected)
+
+
+def case_swap_status_in_x(s):
+    s.refusing = True
+    outcome = SwapOutcome(s)
+
+    # REFUSED SWAPS WITH THE TIMER RUNNING
+    k = 1
+    for phase, offset, reads, reason in REFUSED_ROUNDS:
+        x = outcome.refused(CYCLES * k + phase, 0, offset, reads, reason)
+        k = x // CYCLES + 3
+
+    # ACCEPTED SWAPS AFTER A REFUSAL
+    for i, (bits, offset, reads) in enumerate(ACCEPTED_ROUNDS):
+        x = outcome.refused(CYCLES * k + 2, 0, 0, (SWAP_STATUS,), 7 - i % 2)
+        k = x // CYCLES + 3
+        x, latency = outcome.accepted(CYCLES * k + 4, bits, 0, offset, reads, i)
+        s.cursor = max(s.cursor, x + 8)
+        s.read(SWAP_STATUS)
+        k = x // CYCLES + latency + 1
+
+    # REFUSED SWAPS WITH THE TIMER STOPPED
+    # Every cycle counts as a boundary, so X is three cycles after the
+    # access cycle of SWAP_CMD.
+    outcome.reset()
+    first = k + 7
+    cycle = stopped_start(s, k, first) + 6
+    for offset, reads, reason in ((-1, (SWAP_STATUS, SWAP_STATUS), 7), (0, (SWAP_STATUS, IRQ_STATUS), 6),
+                                  (0, (COUNTER["SWAP_REFUSED"], IRQ_STATUS), 7)):
+        x = outcome.refused(cycle, CYCLES * first, offset, reads, reason)
+        cycle = x + 12
+    if cycle > CYCLES * first - 2:
+        raise ValueError("the stopped rounds run into the first strobe")
+    s.at(first + 2, 0)
+    s.read(SWAP_STATUS)
+    s.read(COUNTER["SWAP_REFUSED"])
+    s.command("Q", first + 4)
+    s.require(outcome.check)
+
+
+# APB TRANSFERS CUT BY A RESET
+# Stalled writes: SWAP_CMD setup phase, reset start relative to the write's
+# first access cycle or to X, and reset length. The write to MODE is set up
+# in the cycle after the SWAP_CMD access cycle and stalls through X.
+STALLED_CUTS = ((2, "access", 0, 1), (0, "access", 3, 1), (5, "access", 0, 2), (3, "x", 0, 1), (1, "x", -1, 1),
+                (4, "x", 1, 1))
+
+# Setups in reset: reset length, cycle of the cut access relative to the
+# first reset cycle, its write value or None for a read of ID, and an
+# access that completes in the first reset cycle before it.
+HELD_CUTS = ((2, 0, None, False), (2, 0, 12, False), (2, 1, None, True), (2, 1, 12, True), (1, 0, 12, False))
+CUT_MODE = mode_word(1, cal_shift=5, delay=3)
+
+
+RESET_VALUES = {page(0, 0x00): mode_word(1), page(0, 0x80): mode_word(1), SWAP_STATUS: 0, G_LATENCY: 8,
+                IRQ_ENABLE: 0, 0x000: ID_VALUE}
+
+
+class CutPlanner:
+    """Accesses around resets with the completion that the reset rules give."""
+
+    def __init__(self, s):
+        self.s = s
+        self.rules = []  # (operation, done or None, read data or None, err)
+
+    def after(self, cycle, extra):
+        """Reads that show no effect, then an ordinary write and its read back."""
+        s = self.s
+        s.cursor = cycle
+        for addr, value in RESET_VALUES.items():
+            self.rules.append((s.read(addr), None, value, 0))
+        addr, data = extra
+        self.rules.append((s.write(addr, data), None, None, 0))
+        self.rules.append((s.read(addr), None, data, 0))
+
+    def stalled(self, k, phase, reference, offset, length):
+        s = self.s
+        setup = CYCLES * k + phase
+        swap_cmd_at(s, setup, 1)
+        x, _ = swap_marks(setup + 1)
+        s.cursor = setup + 2
+        index = s.write(page(0, 0x00), CUT_MODE)
+        cut = (x if reference == "x" else setup + 3) + offset
+        s.reset(cut // CYCLES, cut % CYCLES, length)
+
+        # The write is still stalled at the reset edge unless the reset
+        # starts in X + 1, where the write completes and is then lost.
+        if cut == x + 1:
+            self.rules.append((index, cut, None, 0))
+        else:
+            self.rules.append((index, cut + length + 1, None, 1))
+        self.after(cut + length + 2, (page(0, 0x00), CUT_MODE))
+        return cut + length
+
+    def held(self, k, length, offset, data, before):
+        s = self.s
+        cut = CYCLES * k + 4
+        if before:
+            s.cursor = cut - 1
+            self.rules.append((s.read(0x000), cut, ID_VALUE, 0))
+        s.reset(k, 4, length)
+        s.cursor = cut + offset
+        index = s.read(0x000) if data is None else s.write(G_LATENCY, data)
+        self.rules.append((index, cut + length + 1, 0 if data is None else None, 1))
+        self.after(cut + length + 2, (G_LATENCY, 9))
+        return cut + length
+
+    def check(self, model, expect):
+        for index, done, rdata, err in self.rules:
+            op = model.apb_ops[index]
+            if done is not None and op["done"] != done:
+                raise ValueError("operation %d completes in cycle %d, the reset rules give %d" % (
+                    index, op["done"], done))
+            if op["err"] != err or (rdata is not None and op["rdata"] != rdata):
+                raise ValueError("operation %d returns %08x with PSLVERR %d, the reset rules give %s with %d" % (
+                    index, op["rdata"], op["err"], "-" if rdata is None else "%08x" % rdata, err))
+        cut = sum(1 for rule in self.rules if rule[3])
+        return "%d accesses around resets agree with the reset rules, %d of them cut" % (len(self.rules), cut)
+
+
+def case_apb_reset_cut(s):
+    plan = CutPlanner(s)
+    k = 1
+
+    # STALLED WRITE CUT BY A RESET
+    for phase, reference, offset, length in STALLED_CUTS:
+        end = plan.stalled(k, phase, reference, offset, length)
+        k = end // CYCLES + 4
+
+    # ACCESS SET UP WITH i_rst_n LOW
+    for length, offset, data, before in HELD_CUTS:
+        end = plan.held(k, length, offset, data, before)
+        k = end // CYCLES + 4
+    s.command("Q", k + 1)
+    s.require(plan.check)
 
 
 def switch_values(latency):
@@ -2180,6 +2438,172 @@ def discard_case(old, new, variant):
                 old, new, list(DISCARD_RELOCKS[old]), counts)
         s.require(check)
     return case
+
+
+# LATENCY DECREASE FOLLOWED BY A SECOND SWAP
+# L goes from 16 to 6 at X, and the swap to the second L lands in X + 7,
+# before the records of input crossings X - 3 to X - 1 have a record of
+# their own due crossing to take their place.
+TWO_SWAP_OLD, TWO_SWAP_NEW = 16, 6
+
+
+def two_swap_latency(x, x2, second):
+    """L of input crossing c in a two-swap run, from the binding rule."""
+    return lambda c: TWO_SWAP_OLD if c < x else TWO_SWAP_NEW if c < x2 else second
+
+
+def two_swap_counts(x, x2, second, n_modules, flush=None):
+    """Count cycles of the records discarded at X, worked out from the rule apart from the model.
+
+    A record due in d counts in P + 3m + 16 of the first later input crossing due in d, else in phase 8 of
+    d - 1. A relock boundary at cycle flush drops the counts of that cycle and later.
+    """
+    latency = two_swap_latency(x, x2, second)
+    cycles = []
+    for c in range(x - TWO_SWAP_OLD, x):
+        due = c + TWO_SWAP_OLD
+        if due < x + TWO_SWAP_NEW:
+            continue
+        later = [k for k in range(x, due) if k + latency(k) == due]
+        for m in range(n_modules):
+            cycles.append(CYCLES * later[0] + 3 * m + 16 if later else CYCLES * (due - 1) + CYCLES - 1)
+    return sorted(cycle for cycle in cycles if flush is None or cycle < flush)
+
+
+def discard_reads(s, first, last):
+    """FIXED_DISCARD reads back to back, set up from cycle first to before cycle last."""
+    s.cursor = max(s.cursor, first)
+    reads = []
+    while s.cursor < last:
+        reads.append(s.read(COUNTER["FIXED_DISCARD"]))
+    return reads
+
+
+def two_swap_run(s, k, second, modes=None, relock=None):
+    """Swap to L 6 with the writes from crossing k, then to second once the first swap is idle.
+
+    L must be 16 with a full ring at crossing k. relock is the (crossing, phase) of a relock boundary.
+    """
+    s.at(k - 1, 2)
+    run = {"second": second, "baseline": s.read(COUNTER["FIXED_DISCARD"]), "flush": None}
+    s.at(k, 0)
+    s.write(G_LATENCY, TWO_SWAP_NEW)
+    for m, word in (modes or {}).items():
+        s.write(page(m, 0x00), word)
+    x = s.swap(*divmod(s.cursor, CYCLES), 1)
+    run["x"] = x
+
+    # COUNT WINDOWS
+    # Reads run over the counts of the replaced records, around the second
+    # swap's writes, and over phase 8 of X + 12 to X + 14.
+    reads = discard_reads(s, CYCLES * x + 14, CYCLES * (x + TWO_SWAP_NEW))
+    s.at(x + TWO_SWAP_NEW, 0)
+    s.write(G_LATENCY, second)
+    run["x2"] = s.swap(x + TWO_SWAP_NEW, 2, 1)
+    reads += discard_reads(s, s.cursor, CYCLES * (x + 8) + 3 * 2 + 16 + 4)
+    reads += discard_reads(s, CYCLES * (x + 12) + 6, CYCLES * (x + 14) + 12)
+    run["reads"] = reads
+
+    if relock is not None:
+        crossing, phase = relock
+        move_strobe(s, crossing - 2, phase - 1, 3)
+        s.segments.append((crossing + 1, s.dut_crossing(crossing) + 2))
+        run["flush"] = CYCLES * crossing + phase
+    s.at(x + 16, 2)
+    run["total"] = s.read(COUNTER["FIXED_DISCARD"])
+    return run
+
+
+def lane_words(expect, k):
+    for line in expect:
+        fields = line.split()
+        if fields[0] == "L" and int(fields[1]) == k:
+            return [int(word, 16) for word in fields[2:]]
+    raise ValueError("no L line for crossing %d" % k)
+
+
+def require_two_swaps(s, runs):
+    """FIXED_DISCARD reads and the lanes from X + 6 to the first crossing of the second L against the rules."""
+    n = s.n_modules
+    empty = (2 << 30) | sum(4 << (12 - 6 * m) for m in range(n))
+
+    def check(model, expect):
+        counts = []
+        for run in runs:
+            x, x2, second, flush = run["x"], run["x2"], run["second"], run["flush"]
+            cycles = two_swap_counts(x, x2, second, n, flush)
+            before = apb_result(expect, run["baseline"])
+            for index in run["reads"] + [run["total"]]:
+                setup = model.apb_ops[index]["setup"]
+                wanted = before + sum(cycle < setup for cycle in cycles)
+                if apb_result(expect, index) != wanted:
+                    raise ValueError("FIXED_DISCARD read in cycle %d returns %d, the rule gives %d" % (
+                        setup, apb_result(expect, index), wanted))
+            counts.append(len(cycles))
+
+            # Crossing d carries input crossing d - L with the output-active L of d, when that one is due in d.
+            latency = two_swap_latency(x, x2, second)
+            last = x2 + second if flush is None else flush // CYCLES
+            for d in range(x + TWO_SWAP_NEW, last + 1):
+                c = d - (TWO_SWAP_NEW if d < x2 + second else second)
+                words = lane_words(expect, d)
+                if c + latency(c) == d:
+                    if words[0] >> 18 & 0xFFF != s.bx(c):
+                        raise ValueError("crossing %d has header %08x, not the BX of input crossing %d" % (
+                            d, words[0], c))
+                elif words[0] != empty or any(words[1:]):
+                    raise ValueError("crossing %d has no bound input crossing but carries %s" % (
+                        d, " ".join("%08x" % word for word in words)))
+        return "runs with X, X2, L and relock boundary %s count %s discards" % (
+            [(run["x"], run["x2"], run["second"], run["flush"]) for run in runs], counts)
+    s.require(check)
+
+
+def two_swap_case(second, modes=None):
+    def case(s):
+        x0 = configure(s, 0, modes=encoder_modes(s), latency=TWO_SWAP_OLD, weights=showers.load_weights())
+        run = two_swap_run(s, 79, second, modes)
+        end = run["x2"] + 2 * second
+        s.stream(x0 - 5, end - 4, range(s.n_modules), batch_source(s, 64))
+        s.at(end - 2, 2)
+        s.read(COUNTER["FIXED_DISCARD"])
+        s.read(COUNTER["WATCHDOG"])
+        require_bx_match(s)
+        require_two_swaps(s, [run])
+        s.command("Q", end)
+    return case
+
+
+TWO_SWAP_MODES = {0: mode_word(2, count=5), 1: mode_word(0), 2: mode_word(0)}
+
+# The relock boundary cuts X + 13 before its phase 8, falls on that phase,
+# or follows it in X + 14, so the record due in X + 14 is dropped, dropped
+# or counted.
+TWO_SWAP_RELOCKS = ((13, 4), (13, 8), (14, 1))
+
+
+def case_latency_two_swaps_relock(s):
+    x0 = configure(s, 0, modes=encoder_modes(s), latency=TWO_SWAP_OLD, weights=showers.load_weights())
+    runs, quiet = [], []
+    k = 79
+    for offset, phase in TWO_SWAP_RELOCKS:
+        run = two_swap_run(s, k, 12, relock=(k + 1 + offset, phase))
+        runs.append(run)
+        quiet.append((k + 1 + offset, k + offset + 6))
+
+        # back to L 16 once the second swap is idle, with the ring full again before the next run
+        s.at(run["x2"] + 12, 0)
+        s.write(G_LATENCY, TWO_SWAP_OLD)
+        back = s.swap(run["x2"] + 12, 2, 1)
+        k = back + TWO_SWAP_OLD + 2
+    end = k
+    s.stream(x0 - 5, end - 4, range(s.n_modules), batch_source(s, 64),
+             skip=lambda k, m: any(first <= k <= last for first, last in quiet))
+    s.at(end - 2, 2)
+    s.read(COUNTER["WATCHDOG"])
+    require_bx_match(s)
+    require_two_swaps(s, runs)
+    s.command("Q", end)
 
 
 def sweep_case(s):
@@ -3330,6 +3754,12 @@ CASES = {
     "stall_pslverr_shadow": (3, 7, 71, case_stall_pslverr_shadow),
     "stall_pslverr_shadow_m2": (2, 5, 72, case_stall_pslverr_shadow),
     "stall_refused_bank": (3, 7, 73, case_stall_refused_bank),
+    "swap_status_in_x": (3, 7, 93, case_swap_status_in_x),
+    "swap_status_in_x_m1_l4": (1, 4, 94, case_swap_status_in_x),
+    "swap_status_in_x_m2_l8": (2, 8, 95, case_swap_status_in_x),
+    "apb_reset_cut": (3, 7, 96, case_apb_reset_cut),
+    "apb_reset_cut_m1_l4": (1, 4, 97, case_apb_reset_cut),
+    "apb_reset_cut_m2_l8": (2, 8, 98, case_apb_reset_cut),
     "output_switch_reads": (3, 7, 74, case_output_switch_reads),
     "discard_relock_16_to_6": (3, 7, 75, discard_case(16, 6, "encoder")),
     "discard_relock_8_to_6": (3, 7, 76, discard_case(8, 6, "encoder")),
@@ -3348,6 +3778,12 @@ CASES = {
     "trunc_edge_write": (3, 7, 90, edge_case("write", write_traffic, (0, 1, 2))),
     "trunc_edge_switch": (3, 7, 91, edge_case("switch", switch_traffic, (0, 1))),
     "trunc_edge_flush": (3, 7, 92, edge_case("flush", flush_traffic, (0, 1, 2))),
+    "latency_two_swaps": (3, 7, 93, two_swap_case(12)),
+    "latency_two_swaps_modes": (3, 7, 94, two_swap_case(12, TWO_SWAP_MODES)),
+    "latency_two_swaps_replace": (3, 7, 95, two_swap_case(8)),
+    "latency_two_swaps_relock": (3, 7, 96, case_latency_two_swaps_relock),
+    "latency_two_swaps_m1_l4": (1, 4, 97, two_swap_case(12)),
+    "latency_two_swaps_m2_l8": (2, 8, 98, two_swap_case(12)),
 }
 for _modules in range(1, 4):
     for _lanes in range(4, 9):

@@ -332,7 +332,8 @@ def test_irq_level_follows_an_event_counted_two_cycles_before():
 
 
 # SWAPS WHILE THE TIMER IS STOPPED
-SWAP_CMD, SWAP_STATUS, G_LATENCY, A_OUT_LATENCY, SWAP_REFUSED = 0x00C, 0x010, 0x040, 0x06C, 0x09C
+SWAP_CMD, SWAP_STATUS, IRQ_STATUS, G_LATENCY = 0x00C, 0x010, 0x018, 0x040
+A_LATENCY, A_OUT_LATENCY, SWAP_REFUSED = 0x060, 0x06C, 0x09C
 
 
 def at(t, kind, addr, data=None):
@@ -394,6 +395,35 @@ def test_stopped_swap_refused():
     assert [op["rdata"] for op in model.apb_ops[2:]] == [0x1, 0x78, 1]
 
 
+def test_refusal_shows_in_x_and_counts_at_the_edge_that_ends_it():
+    # With the timer running from cycle 0, SWAP_CMD set up in cycle 19 has its access cycle in 20, so X is
+    # the boundary of crossing 3, cycle 27. SWAP_STATUS shows the refusal to a read set up in X, and
+    # SWAP_REFUSED and IRQ_STATUS.SWAP_REFUSED change at the edge that ends X. A write-1-to-clear whose
+    # access cycle is X therefore leaves the bit set.
+    def seen(t, addr, clear=()):
+        model = vm.Model(3, 7)
+        model.run([at(2, "W", G_LATENCY, 5), at(19, "W", SWAP_CMD, 1)] + list(clear) + [at(t, "R", addr), ("Q", 6)])
+        return model.apb_ops[-1]["rdata"]
+    assert [seen(t, SWAP_STATUS) for t in (26, 27, 28)] == [0x01, 0x78, 0x78]
+    assert [seen(t, SWAP_REFUSED) for t in (26, 27, 28)] == [0, 0, 1]
+    assert [seen(t, IRQ_STATUS) & 0x8 for t in (26, 27, 28)] == [0, 0, 0x8]
+    assert seen(29, IRQ_STATUS, [at(26, "W", IRQ_STATUS, 0x8)]) & 0x8 == 0x8
+
+
+def test_accepted_swap_in_x_after_a_refusal():
+    # After the refusal in cycle 27, L = 10 and bank word 7 are written, and SWAP_CMD = 3 set up in cycle 46
+    # lands at X = 54. A read set up in X sees the swap busy, the last-refused bit clear with the reason
+    # kept, bank 1 active, the new input-active L and the new word in the active bank window.
+    def seen(t, addr):
+        model = vm.Model(3, 7)
+        model.run([at(2, "W", G_LATENCY, 5), at(19, "W", SWAP_CMD, 1), at(30, "W", G_LATENCY, 10),
+                   at(32, "W", 0x400 + 4 * 7, 0x1234), at(46, "W", SWAP_CMD, 3), at(t, "R", addr), ("Q", 9)])
+        return model.apb_ops[-1]["rdata"]
+    assert [seen(t, SWAP_STATUS) for t in (53, 54)] == [0x79, 0x76]
+    assert [seen(t, A_LATENCY) for t in (53, 54)] == [8, 10]
+    assert [seen(t, 0x800 + 4 * 7) for t in (53, 54)] == [0, 0x1234]
+
+
 def test_stopped_swap_keeps_counting_real_boundaries():
     # X is a stopped cycle three cycles before crossing 0, so with L = 6 the swap is busy over X, two more
     # stopped cycles and crossings 0 to 2, and crossing 3 finds it idle.
@@ -418,14 +448,16 @@ def test_swap_across_the_first_strobe():
 
 def test_apb_setup_in_reset_is_not_decoded():
     # Reset from cycle 29 to 33: a write set up in cycle 30 completes in 35, the second cycle with i_rst_n
-    # high, and changes nothing. So does a read set up in the first cycle of a one-cycle reset.
+    # high, with PSLVERR and no effect. So does a read set up in the first cycle of a one-cycle reset, which
+    # also reads zero.
     commands = [("X", 3, 2, 5), at(30, "W", G_LATENCY, 12), at(36, "R", G_LATENCY),
                 ("X", 6, 2, 1), at(56, "R", 0x000), at(59, "R", 0x000)]
     model = vm.Model(3, 7)
     model.run(commands + [("Q", 8)])
     write, latency, held, read = model.apb_ops
-    assert (write["done"], write["err"], latency["rdata"]) == (35, 0, 8)
-    assert (held["done"], held["rdata"], read["rdata"]) == (58, 0, 0x56414501)
+    assert (write["done"], write["err"], latency["rdata"]) == (35, 1, 8)
+    assert (held["done"], held["rdata"], held["err"]) == (58, 0, 1)
+    assert (read["rdata"], read["err"]) == (0x56414501, 0)
 
 
 def e_lines(commands, first_strobe=20):
@@ -461,13 +493,15 @@ def test_pslverr_writes_and_refused_bank_swaps_do_not_stall():
 
 def test_stalled_write_is_dropped_by_reset():
     # X is cycle 14 and the settings write set up in 12 stalls in 13 and 14. A one-cycle reset in 14 drops
-    # it, so it completes in 16, the second cycle with i_rst_n high, and the shadow L keeps its reset
-    # value. With the reset in 15 the write completes there, and the reset clears it.
+    # it, so it completes in 16, the second cycle with i_rst_n high, with PSLVERR, and the shadow L keeps
+    # its reset value. With the reset in 15 the write completes there without an error, and the reset
+    # clears it.
     for reset, done in ((14, 16), (15, 15)):
         model = played([("X", 1, reset - 9, 1), at(2, "W", G_LATENCY, 6), at(10, "W", SWAP_CMD, 1),
                         at(12, "W", G_LATENCY, 9), at(20, "R", G_LATENCY), at(22, "R", 0x000)])
         write, latency, ident = model.apb_ops[2:]
-        assert (write["done"], write["err"], write["dropped"]) == (done, 0, reset == 14)
+        dropped = reset == 14
+        assert (write["done"], write["err"], write["dropped"]) == (done, int(dropped), dropped)
         assert (latency["rdata"], ident["rdata"]) == (8, 0x56414501)
 
 
@@ -488,6 +522,67 @@ def test_fixed_discards_count_at_the_weight_error_cycle():
         model.run(swap + strobes + [at(260, "R", 0x0A0), ("Q", 32)])
         totals.append(model.apb_ops[2]["rdata"])
     assert totals == [3, 4]
+
+
+# FIXED DISCARDS WITH A SECOND SWAP
+FIXED_DISCARD = 0x0A0
+
+
+def two_swaps(second, modes=()):
+    """L 16 from crossing 1, 6 from X = 31 and second from X2 = 38, with SWAP_CMD set up in phase 2 each time.
+
+    L 6 binds input crossings 31 to 37, which replace the discarded records due in 37 to 43, and the records
+    due in 44 to 46 wait for an input crossing of L second.
+    """
+    commands = [("W", 0, 0, G_LATENCY, 16), ("W", 0, 2, SWAP_CMD, 1)]
+    commands += [("W", 29, 2 * i, 0x100 + 0x100 * m, word) for i, (m, word) in enumerate(modes)]
+    commands += [("W", 30, 0, G_LATENCY, 6), ("W", 30, 2, SWAP_CMD, 1)]
+    return commands + [("W", 37, 0, G_LATENCY, second), ("W", 37, 2, SWAP_CMD, 1)]
+
+
+def discard_totals(writes, setups, others=(), modules=1, lanes=4):
+    """FIXED_DISCARD read in each setup cycle, one run per read, with the accesses in time order."""
+    totals = []
+    for setup in setups:
+        accesses = sorted(writes + [at(setup, "R", FIXED_DISCARD)], key=lambda op: vm.CYCLES * op[1] + op[2])
+        model = vm.Model(modules, lanes)
+        model.run(accesses + list(others) + [("Q", 50)])
+        totals.append(next(op["rdata"] for op in model.apb_ops if not op["write"]))
+    return totals
+
+
+def test_discards_without_a_record_in_their_place_count_in_phase_8():
+    # Module 0 (masked encoder) counts the replaced records in P + 16 of input crossings 31 to 37, cycles
+    # 295 to 349. The records due in 44 to 46 count in phase 8 of crossings 43 to 45, cycles 395, 404 and 413,
+    # and not in input crossings 38 to 40, which L 12 binds to crossings 50 to 52.
+    setups = (295, 296, 349, 350, 377, 395, 396, 404, 405, 413, 414)
+    assert discard_totals(two_swaps(12), setups) == [0, 1, 6, 7, 7, 7, 8, 8, 9, 9, 10]
+
+
+def test_a_record_of_the_second_latency_counts_at_its_own_write():
+    # With L 8 from X2 = 38, input crossing 38 is due in 46 and counts that record in cycle 358, while the
+    # records due in 44 and 45 still count in phase 8 of crossings 43 and 44.
+    setups = (358, 359, 395, 396, 404, 405, 420)
+    assert discard_totals(two_swaps(8), setups) == [7, 8, 8, 9, 9, 10, 10]
+
+
+def test_records_of_any_mode_take_the_place_of_discarded_ones():
+    # The first swap also disables module 1 and puts module 2 in threshold mode. Their input crossings still
+    # count the discarded encoder records in P + 3m + 16, for input crossing 31 in cycles 295, 298 and 301 and
+    # for 37 up to cycle 355, and the three records due in each of 44 to 46 count in phase 8 of the crossing
+    # before.
+    modes = ((1, 0x70040), (2, 0x70043))
+    setups = (301, 302, 355, 356, 395, 396, 414)
+    assert discard_totals(two_swaps(12, modes), setups, modules=3, lanes=7) == [2, 3, 20, 21, 21, 24, 30]
+
+
+def test_relock_before_phase_8_drops_the_count_of_the_next_crossing():
+    # The record due in 45 counts in phase 8 of crossing 44, cycle 404. A relock boundary in cycle 400 or
+    # 404 drops it with the one of 413, and one in cycle 406, phase 1 of crossing 45, keeps it.
+    totals = []
+    for boundary, offset in ((44 * vm.CYCLES, 4), (44 * vm.CYCLES, 8), (45 * vm.CYCLES, 1)):
+        totals += discard_totals(two_swaps(12), (430,), relock_strobes(boundary, offset, 50))
+    assert totals == [8, 8, 9]
 
 
 def test_scrub_pass_counts_three_cycles_after_the_visit():

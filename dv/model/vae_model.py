@@ -486,7 +486,7 @@ class Model(case_file.ApbMaster):
         self.swap_ticks = 0  # boundaries for the swap rules, every cycle while the timer is stopped
         self.busy_until = -1
         self.bank_stall_until = -1
-        self.discards = {}  # input crossing to the modules whose old fixed record it replaces
+        self.discards = {}  # due crossing to the modules of its discarded fixed records still to count
         self.last_refused = 0
         self.reason = 0
         self.active_bank = 0
@@ -644,8 +644,6 @@ class Model(case_file.ApbMaster):
         self.swap_ticks += 1
         if self.swap_pending and t >= self.swap_min_cycle:
             self.apply_swap(c, t)
-        for m in self.discards.pop(c, ()):
-            self.bank_event(t + 3 * m + COUNT_CYCLE, FINISH, ("discard",))
         for module in self.modules:
             module.slots[c % 8] = None
         self.input_crossing(c)
@@ -670,8 +668,7 @@ class Model(case_file.ApbMaster):
         self.swap_log.append((x, code))
         self.swap_cycles.append(t)
         if code:
-            self.count("SWAP_REFUSED")
-            self.raise_irq(IRQ_SWAP_REFUSED)
+            self.bank_event(t, FINISH, ("refused",))
             self.last_refused = 1
             self.reason = code
             return
@@ -682,20 +679,29 @@ class Model(case_file.ApbMaster):
             self.active = self.shadow.copy()
             latency_new = self.active.latency
             if latency_new < latency_old and x is not None:
-                # Each record counts when input crossing due - L_new overwrites its ring slot, at the count
-                # cycle of a weight error, whatever the new mode of its module.
-                for due in sorted(self.ring):
-                    entry = self.ring[due]
-                    if entry["crossing"] < x and due >= x + latency_new:
-                        modules = [m for m in range(self.n_modules) if entry["records"][m] is not None]
-                        if modules:
-                            self.discards[due - latency_new] = modules
-                        del self.ring[due]
+                self.discard_fixed(x, latency_new)
             self.out_switch = (self.swap_ticks + latency_new - 1, self.active.copy())
         if self.swap_bits & 2:
             self.active_bank ^= 1
             self.bank_stall_until = self.swap_ticks + 2
         self.busy_until = self.swap_ticks + latency_new
+
+    # FIXED DISCARDS
+    def discard_fixed(self, x, latency):
+        """Drop the ring entries that a decrease of L at X leaves unsent and hold their counts by due crossing.
+
+        Threshold and disabled modules have no fixed record to count, while masked encoder and top-N records do.
+        """
+        for due in [due for due, entry in self.ring.items() if entry["crossing"] < x and due >= x + latency]:
+            entry = self.ring.pop(due)
+            modules = {m for m in range(self.n_modules) if entry["records"][m] is not None}
+            if modules:
+                self.discards.setdefault(due, set()).update(modules)
+
+    def count_discards(self, due, cycle_of):
+        """Schedule the held counts of crossing due, module m in cycle cycle_of(m)."""
+        for m in sorted(self.discards.pop(due, ())):
+            self.bank_event(cycle_of(m), FINISH, ("discard",))
 
     # ENCODER READS AND THEIR COUNTS
     def bank_event(self, cycle, order, action):
@@ -781,6 +787,9 @@ class Model(case_file.ApbMaster):
                 self.count("SCRUB_PASS")
             elif kind == "discard":
                 self.count("FIXED_DISCARD")
+            elif kind == "refused":
+                self.count("SWAP_REFUSED")
+                self.raise_irq(IRQ_SWAP_REFUSED)
 
     def weights_for(self, bank):
         key = (bank, self.bank_version[bank])
@@ -827,6 +836,10 @@ class Model(case_file.ApbMaster):
                 record.queued = self.now + 3 * m + QUEUE_EDGE
                 self.pending_records[(c, m)] = record
         self.ring[c + latency] = entry
+
+        # The entry of every input crossing holds a record of each module in any mode, and the one that takes
+        # the place of a discarded record counts it at its own count cycle.
+        self.count_discards(c + latency, lambda m: self.now + 3 * m + COUNT_CYCLE)
 
     def run_check(self, cycle, m, masked, match, mismatch, limit):
         """BX check of module m in cycle P + 3m; its counts land in the cycle after."""
@@ -924,6 +937,8 @@ class Model(case_file.ApbMaster):
         pool_words += [0] * (pool - len(pool_words))
 
         # FIXED RECORDS AND HEADER
+        # A discarded record that nothing has replaced counts in the cycle that loads the lanes of crossing d.
+        self.count_discards(d, lambda m: self.now + CYCLES - 1)
         entry = self.ring.pop(d, None)
         header = (2 << 30) | ((entry["bx"] if entry else 0) << 18)
         fixed_words = []
@@ -1399,7 +1414,7 @@ class Model(case_file.ApbMaster):
             op = self.apb_current
             if op is not None and op["decoded"] and op["setup"] < t:
                 op["decoded"], op["dropped"] = False, True
-                op["rdata"], op["err"] = 0, 0
+                op["rdata"], op["err"] = 0, 1
 
     def observe(self, t, event):
         if event == "boundary" and self.crossing >= 1:

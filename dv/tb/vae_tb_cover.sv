@@ -73,6 +73,8 @@ module vae_tb_cover
   // REGISTER PORT AND UPSETS
   cp_apb_stall : cover property (disable iff (!i_rst_n) i_psel && i_penable && !o_pready);
   cp_apb_error : cover property (disable iff (!i_rst_n) i_psel && i_penable && o_pready && o_pslverr);
+  cp_apb_reset_held : cover property (i_psel && !i_rst_n ##1 i_psel && i_rst_n && !o_pready
+                                      ##1 i_psel && i_penable && o_pready && o_pslverr);
   cp_irq : cover property (disable iff (!i_rst_n) o_irq);
   cp_seu_global : cover property (disable iff (!i_rst_n) seu_global);
   cp_seu_module : cover property (disable iff (!i_rst_n) |seu_module);
