@@ -159,6 +159,9 @@ Cases
    * - ``registers``, ``registers_m2_e8``
      - 3/32, 2/8
      - reset values, PSLVERR for every class, field ranges and unused bits, APPLY rules, counters, ``CTRL.CLEAR``, realign and write-1-to-clear
+   * - ``apb_reset_cut``, ``apb_reset_cut_m1_e4``
+     - 3/32, 1/4
+     - shadow writes stalled behind a pending ``APPLY`` and cut by a reset before X, in X and over two cycles, and reads and writes set up in a reset cycle and held through one-, two- and three-cycle resets, each completing with PSLVERR and followed by reads that show no effect and an ordinary access, with an access phase in the first reset cycle as the contrast
    * - ``link_modules``
      - 3/32
      - CRC errors and a lock loss on modules 0 and 2, each followed by ``STATUS``, ``IRQ_STATUS``, the module's ``CRC_ERR`` and ``LOCK_LOSS`` and a write-1-to-clear
@@ -244,7 +247,7 @@ Cases
 Test plan cover points
 ----------------------
 
-``dv/tb_evb/vae_evb_tb_cover.sv`` holds the test plan of the event buffer as 45 cover points, taken at the ports of the design and from the pins the testbench drives, never from inside the RTL.
+``dv/tb_evb/vae_evb_tb_cover.sv`` holds the test plan of the event buffer as 46 cover points, taken at the ports of the design and from the pins the testbench drives, never from inside the RTL.
 It decodes the headers of packets whose trailer is their CRC-32.
 ``make coverage`` fails when one of them is never hit over the cases, unless the known-issues list names it as ``cover:NAME``.
 
@@ -262,7 +265,7 @@ It decodes the headers of packets whose trailer is their CRC-32.
    * - trigger
      - an L1A while the timer is stopped, and a nonzero ``L1A_ERR`` count read
    * - register port
-     - PSLVERR, and a write that stalls behind a pending apply
+     - PSLVERR, a write that stalls behind a pending apply, and an access held from a reset cycle into its PSLVERR completion
    * - interrupt bits read
      - every bit of ``IRQ_STATUS`` read as set (lock loss, CRC error and BX mismatch for each module), and ``o_irq`` high
    * - reset

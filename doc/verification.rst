@@ -193,7 +193,7 @@ Timing cases
 The model takes ``i_bx_strobe`` and ``i_bcr`` one cycle after the pin and never from a cycle with ``i_rst_n`` low.
 In the first cycle of a reset it runs one ordinary cycle, so an APB access phase there completes with the data from before, and then it clears its state.
 APB setup phases are taken in every cycle, reset cycles included, while an access phase completes only in a cycle that follows a cycle with ``i_rst_n`` high.
-An access set up in a cycle with ``i_rst_n`` low is not decoded, so it completes in the second cycle with ``i_rst_n`` high with zero read data, no PSLVERR and no effect.
+An access set up in a cycle with ``i_rst_n`` low is not decoded, so it completes in the second cycle with ``i_rst_n`` high with zero read data, PSLVERR and no effect, and so does an access that is still stalled at the first reset edge.
 A read takes its data from the state of its setup cycle, so the read that ``first_strobe`` sets up in the cycle of the first strobe on the pin expects ``STATUS`` bit 12 (timer running) low.
 ``o_irq`` is compared with the interrupt state of the cycle before.
 Encoder reads, scrubber steps and the ``WERR_CORR``, ``WERR_UNCORR`` and ``SCRUB_PASS`` counts are kept as events at their own cycles, so a flip is seen only by the reads that follow it and every case compares ``WERR_CORR`` and ``SCRUB_PASS`` in full.
@@ -239,6 +239,14 @@ These cases check the timing rules directly:
      - L decreases with encoder and top-N records, and with a module that changes to threshold mode in the same swap, with relocks at several crossings from X to X + L_old and ``FIXED_DISCARD`` read on both sides of each count cycle
    * - ``trunc_edge_deadline``, ``trunc_edge_write``, ``trunc_edge_switch``, ``trunc_edge_flush``
      - ``TRUNC`` and ``IRQ_STATUS`` read in the cycle of each counting edge and in the cycle after it, and ``CTRL.CLEAR`` with its access cycle at the edge and one cycle earlier, for deadline drops, drops at write, output-side switches and relock flushes
+   * - ``latency_two_swaps``, ``latency_two_swaps_modes``, ``latency_two_swaps_replace``, ``latency_two_swaps_m1_l4``, ``latency_two_swaps_m2_l8``
+     - L from 16 to 6 and, as soon as that swap is no longer busy, a second swap to L 12 (to L 8 in the replace case), so the records due in X2 + 6 to X2 + 11 are never replaced. The modes case also changes module 0 to top-N with N = 5 and disables modules 1 and 2 in the decrease. ``FIXED_DISCARD`` is read around every count cycle, and the generator recomputes the bound input crossing of every crossing from X + 6 on and each count cycle from the rules on their own
+   * - ``latency_two_swaps_relock``
+     - the same two swaps with a relock boundary in phase 4 and phase 8 of the crossing before an unreplaced record is due and in phase 1 of the crossing in which it is due
+   * - ``swap_status_in_x``, ``swap_status_in_x_m1_l4``, ``swap_status_in_x_m2_l8``
+     - refused swaps with ``SWAP_STATUS``, ``IRQ_STATUS`` and ``SWAP_REFUSED`` read in X - 1, X and X + 1, accepted settings, bank and combined swaps after a refusal with ``SWAP_STATUS``, the active settings and the active bank read in X, and refused swaps while the timer is stopped
+   * - ``apb_reset_cut``, ``apb_reset_cut_m1_l4``, ``apb_reset_cut_m2_l8``
+     - ``MODE`` writes stalled by a pending swap and cut by a one-cycle reset before and in X, and ``ID`` reads and ``G_LATENCY`` writes set up in the first cycle of one- and two-cycle resets, each followed by reads that show no effect and an ordinary access, with a write cut in X + 1 as the contrast
    * - ``stall_settings_pending``
      - settings swaps with the ``SWAP_CMD`` setup phase in each phase of a crossing, each followed by a write to ``G_LATENCY``, ``G_BCR``, ``G_LINK``, ``MODE``, ``QUOTA`` or ``CAL`` whose first access cycle is the cycle after the access cycle, the last pending cycle, X or X + 1, a bank write after a settings-only swap, and a read, an ``IRQ_ENABLE`` write and a refused ``SWAP_CMD`` while the swap is pending. Then the same while the timer is stopped, and with the first strobe one to five cycles after the access cycle.
 
@@ -276,7 +284,7 @@ A relock flush counts every record that has not fully reached the lanes.
 The words allocated for the crossing that the relock removes never appear, so the records they belong to are counted as well, the ones that this allocation would have finished included.
 Record c of module m joins the queue at the end of cycle P + 3m + 11, with P the boundary of c, and a relock boundary F counts it only when that edge comes before F.
 When the record was dropped at write and F comes first, the model takes the drop back with its count, flag and interrupt bit.
-The model counts each fixed record that an L decrease discards in cycle P + 3m + 16 of input crossing d - L_new, where d is its due crossing, and a relock flush drops the counts whose cycle is F or later.
+The model counts each fixed record that an L decrease discards in cycle P + 3m + 16 of the input crossing whose record of the same module takes its place, or in phase 8 of crossing d - 1 when no record does, where d is its due crossing, and a relock flush drops the counts whose cycle is F or later.
 A count that lands in the cycle of a ``CTRL.CLEAR`` write is lost with the clear.
 
 Test plan cover points
@@ -297,7 +305,7 @@ The cover points of the test plan sit in ``dv/tb/vae_tb_cover.sv``, which is bou
    * - swaps and weights
      - refused swap, fixed discard, scrub writeback, scrub pass, double-bit error found by the scrubber, encoder record with a corrected and with an uncorrectable weight error
    * - register port and upsets
-     - stalled APB access, PSLVERR, interrupt, SEU in the global group and in a module group
+     - stalled APB access, PSLVERR, an access held from a reset cycle into its PSLVERR completion, interrupt, SEU in the global group and in a module group
 
 Gate-level checks
 -----------------
