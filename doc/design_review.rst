@@ -258,3 +258,34 @@ The first word of a 45-word packet comes 37 cycles after an L1A sampled at a bou
 A copy that reads the ring fetches its last row from the body register in P1 + 22, and the next such copy starts nine cycles later at the earliest and loads the body at the end of its P1 + 14, a cycle after that fetch.
 At most two copies are between P1 + 10 and P1 + 17, one for each copy context.
 Modes are read in P1 + 10 and their slot is loaded again at the end of P1 + 10 at the earliest, and thresholds are read in P1 + 10 to P1 + 12 and their slot is loaded again in P1 + 18 at the earliest.
+
+Faults found at the ports after release 1.1
+-------------------------------------------
+
+Three faults were found at the ports of the released blocks, each with its input, the rule it broke and its cause in the RTL, and they added the P-rows.
+Each fix is in the RTL and the specification, and each row's cases fail on the RTL of release 1.1 and pass on the fixed RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 27 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - P-1
+     - Every module in encoder mode at L 16. L goes to 6 at X = 80, and as soon as that swap is no longer busy a second swap sets L 12 at X2 = 87. The records of input crossings 77 to 79, due in 93 to 95 under L 16, are never replaced, because no input crossing is written with those due crossings after X2. The ring bound any valid entry whose due crossing matched, so crossings 93 to 95 sent them 16 crossings old, ``FIXED_DISCARD`` counted 21 of 30, and the watchdog counted them as late. With module 0 changed to top-N in the decrease, its slot carried the latents of an encoder record. The busy rule lets this happen whenever L_old >= 2 L_new + 2.
+     - high
+     - A fixed record is bound only at its own age under the output-active latency of the crossing being built. A record that a decrease left and that no later record replaced is counted in phase 8 of the crossing before its due crossing and cleared, and the specification gives that cycle and the effect of a relock flush on it.
+     - ``top:latency_two_swaps``, ``top:latency_two_swaps_modes``, ``top:latency_two_swaps_replace``, ``top:latency_two_swaps_relock``, ``top:latency_two_swaps_m1_l4``, ``top:latency_two_swaps_m2_l8``, ``unit:sched``
+   * - P-2
+     - A swap with ``G_LATENCY`` 5 is refused in X, and a read of ``SWAP_STATUS`` is set up in X. Pending and busy followed the decision made in X, while last-refused and the reason still came from the state before it, so the read gave 0 and a driver that polls until pending clears took the refusal for an accepted swap. An accepted swap after a refusal read as busy with last-refused set.
+     - medium
+     - Last-refused and the reason follow the decision in X as well, and the specification says what a read in X sees.
+     - ``top:swap_status_in_x``, ``top:swap_status_in_x_m1_l4``, ``top:swap_status_in_x_m2_l8``, ``unit:cfg``
+   * - P-3
+     - A shadow write stalled by a pending swap is cut by a one-cycle reset, or a read of ``ID`` is set up in the first reset cycle, and the requester holds the access phase. After the reset it completed with PREADY high and PSLVERR low, with no effect and read data zero, so the requester took it as carried out. The event buffer's register port did the same.
+     - medium
+     - An access phase with no decode behind it completes with PSLVERR in ``vae_apb`` and in the shared ``vae_apb_completer``, and the Reset section says so.
+     - ``top:apb_reset_cut``, ``top:apb_reset_cut_m1_l4``, ``top:apb_reset_cut_m2_l8``, ``evb:apb_reset_cut``, ``evb:apb_reset_cut_m1_e4``, ``unit:cfg``, ``unit:evb_cfg``
