@@ -27,7 +27,7 @@ Weaknesses
 - ``weakness:sched-model``: the scheduler's unit testbench model was written together with the scheduler RTL from the specification, so it is not independent of the RTL's reading. The top-level reference model is independent and agrees with the design on every top-level case.
 - ``weakness:timing-margin``: ``make synth`` on commit 7cc1ffd meets setup at WC with +271.3 ps before placement, where the run before the allocator's sums were rebuilt as trees met it with +4.0 ps. The worst paths run from the strobe port register (``u_port``) through the relock multiplexer of the timer phase into the allocator's DRR registers (``u_sched/u_alloc.g_work``). Placement and wires will lengthen them, and no layout contains them, because the whole design is not laid out and the ``sched_alloc`` slice does not hold the timer. If a layout of the path misses, the allocator can decode its phases a cycle early from the timer's next phase and register them.
 - ``weakness:stall-cycles``: the expectation files pin the cycle in which every APB access completes (``E`` lines), PSLVERR writes at shadow addresses, bank writes after a refused bank swap and accesses stalled across a reset edge included. An ``E`` line is not compared when an earlier access that completed in another cycle has moved the setup phase of its operation, so only the first of a chain of late accesses is reported.
-- ``weakness:watchdog-top-level``: no top-level case makes the latency watchdog count, because no stimulus that the specification allows gives a late or missing fixed record or an overdue threshold word. Every top-level case that reads ``WATCHDOG`` expects 0 from the model and gets it. The formatter's reports are checked in unit:sched, which leaves out encoder beats so that fixed records go missing, and their counting and interrupt bit in unit:health.
+- ``weakness:watchdog-top-level``: no top-level case makes the latency watchdog count, because no stimulus that the specification allows gives a late or missing fixed record or an overdue threshold word. Every top-level case that reads ``WATCHDOG`` expects 0 from the model and gets it. The formatter's missing and overdue reports are checked in unit:sched, which leaves out encoder beats so that fixed records go missing, and their counting and interrupt bit in unit:health. Because the ring binds a fixed record only at the output-active latency, the formatter's late report cannot fire in the design, and no test makes the formatter raise it. It stays as a check of the formatter's own inputs.
 - ``weakness:sweep-not-in-ci``: the parameter sweeps (lint, elab and one top-level case for each N_MODULES 1 to 3 and N_LANES 4 to 8 of the concentrator, and for each N_MODULES 1 to 3 and EVENTS 4, 8, 16 and 32 of the event buffer) take longer than the CI time aim allows, so they run under ``make sweep`` and ``make sweep BLOCK=evb`` and not in ``make ci``.
 - ``weakness:ci-two-cores``: ``make ci`` runs its checks side by side in one pool of ``JOBS`` slots. Its last run on a clean clone (commit 3b0c260, ``JOBS=8`` on the 8-core machine) took 37.5 minutes beside three layouts at low priority and 238 CPU minutes of its own, where the run before the event buffer's closure took 20.0 minutes and 151 CPU minutes on the idle machine. The closure added 19 mutants (57 run in 2,074 s of wall time) and six event buffer cases. A CI machine with two cores therefore needs about two hours and misses the half-hour aim, and the run on eight cores misses it beside layouts. On the idle 8-core machine the run was not repeated.
 
