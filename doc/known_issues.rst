@@ -17,7 +17,7 @@ Features not yet built
 Failing tests
 -------------
 
-- ``gate:case_topn_x``: the ``topn`` case fails on the synthesized netlist when every flop starts at X, while it passes with the flops started at 0 or 1 (``gate:case_topn``). The first mismatch is in crossing 8, the first crossing whose header carries the BX of a bound input crossing, before any frame has been sent. The model expects the header ``80004104`` (BX 0). The netlists of the ``make synth`` runs on commits 7cc1ffd (this release) and d0738cd give ``X0004104`` (BX bit 11 unknown) and the netlist of the run before d0738cd gives ``80X04104`` (BX bit 3 unknown), and the case stops after 20 such mismatches. The source is that bit of the timer's BX register (``u_timer.u_bx``), whose three copies never leave X, as a three-valued evaluation of the 7cc1ffd netlist's timer shows. Yosys built their shared next state in the form (~v | a) & (k | v), where v is the voted bit and a and k are low in reset, so the bit resets to 0 for either value of v, but a three-valued simulator computes ~X & X = X. This is pessimism of the gate-level simulation and not a fault of the netlist. The reset checks do not see it because they send no strobe, so no BX reaches the lanes.
+- ``gate:case_topn_x``: the ``topn`` case fails on the synthesized netlist when every flop starts at X, while it passes with the flops started at 0 or 1 (``gate:case_topn``). The first mismatch is in crossing 8, the first crossing whose header carries the BX of a bound input crossing, before any frame has been sent. The model expects the header ``80004104`` (BX 0). The netlists of the ``make synth`` runs on commits 76865ee (this release), 7cc1ffd and d0738cd give ``X0004104`` (BX bit 11 unknown) and the netlist of the run before d0738cd gives ``80X04104`` (BX bit 3 unknown), and the case stops after 20 such mismatches. The source is that bit of the timer's BX register (``u_timer.u_bx``), whose three copies never leave X, as a three-valued evaluation of the 7cc1ffd netlist's timer shows. Yosys built their shared next state in the form (~v | a) & (k | v), where v is the voted bit and a and k are low in reset, so the bit resets to 0 for either value of v, but a three-valued simulator computes ~X & X = X. This is pessimism of the gate-level simulation and not a fault of the netlist. The reset checks do not see it because they send no strobe, so no BX reaches the lanes.
 
 Weaknesses
 ----------

@@ -54,62 +54,51 @@ Control state is triplicated and the encoder weights sit in SECDED-protected ban
 
 The ports and registers are specified in the [Veronica-AE interface specification](doc/interface.rst), and the C register header is [sw/vae_regs.h](sw/vae_regs.h).
 
-## Release 1.0
+## Release 1.2
 
-This README describes release 1.0 of the concentrator (2026-12-21).
-Its RTL is the RTL of commit 7cc1ffd. The later commits leave every concentrator RTL file unchanged and add the event buffer (its own RTL, the one-port RAM wrapper and one lint waiver), and they change the model, the testbenches, the sched_alloc layout wrapper and the documents.
-The figures are in the results table under Measured results, each with the make target that measured it.
+Release 1.2 (2026-12-22) mends three faults found at the ports of both blocks (rows P-1 to P-3 of the [design review](doc/design_review.rst)).
+The RTL of both blocks is that of commit 6ba6216, and only these files differ from release 1.1:
+
+| file | block | change |
+|---|---|---|
+| rtl/sched/vae_ring.sv, rtl/sched/vae_sched.sv | concentrator | a fixed record is bound only at its own age under the output-active latency, and a record that an L decrease left and no later record replaced counts on `FIXED_DISCARD` in phase 8 of the crossing before its due crossing |
+| rtl/cfg/vae_swap.sv | concentrator | `SWAP_STATUS` shows a refusal and its reason from the cycle X of the swap |
+| rtl/cfg/vae_apb.sv, rtl/common/vae_apb_completer.sv | both | an APB access phase with no decode behind it, because a reset cut its transfer or fell in its setup phase, completes with PSLVERR |
+
+Each changed unit or slice was laid out again from scratch, so no ECO or metal-change script exists.
+The figures are in the results tables, each with the make target that measured it, and a row or paragraph that comes from an older run names its commit.
 
 The release passed:
 
-- `make ci` on a clean clone with an empty HOME (see Running), with every model test, unit script, top-level case, proof and mutant
-- every target of the requirements in the results table, except those listed below
-- `make synth` of the full default design on the release RTL, with no failing endpoint at 2778 ps at WC and BC before placement and every triplicated register keeping its three copies
-- the gate-level checks on that netlist, which leaves reset from X with every control output known and passes the `topn` case against the model
-- `make sweep` on the release RTL, with all 15 builds of N_MODULES 1 to 3 and N_LANES 4 to 8
-- `make pnr` for 13 units and slices, each with every net routed, no router DRC violation and no negative setup or hold slack at WC and BC (timer with health, input, conv, select, dense_column, sched_ring, sched_tbuf, sched_format, cfg_apb, cfg_settings, cfg_swap, cfg_wbank_set, cfg_wbank_dense)
+- `make ci` on a clean clone of commit 987e4fb with an empty HOME (see Running), with every model test, unit script, top-level case, proof and mutant of both blocks and their coverage
+- the cases of the three mends, each of which fails on the RTL of release 1.1 and passes on this RTL (the design review names them)
+- every target of the requirements and of the event buffer's plan in the results tables, except those listed below
+- `make synth` of each block on this RTL, with setup met at WC before placement and every triplicated register keeping its three copies, and hold met at BC for the concentrator
+- the gate-level checks of both netlists: reset from X with every control output known, the concentrator's `topn` case with its flops started at 0 or 1, and the event buffer's `l1a_flood` case with its flops started at 0 or 1 and at X
+- `make sweep` and `make sweep BLOCK=evb` on this RTL, with all 15 and all 12 builds
+- `make pnr` for 18 units and slices, each with every net routed, no router DRC violation and no negative setup or hold slack at WC and BC. Those whose RTL changed in this release (sched_ring, cfg_apb, cfg_swap and evb_cfg) were laid out on it, and the others' RTL is unchanged since their runs (tables under Layout and Event buffer layout).
 
 The release did not pass:
 
-- `make pnr` for the sched_alloc and cfg_wbank_group slices at the time of the release. sched_alloc's two runs failed on the hold buffering of its former wrapper's input registers, and cfg_wbank_group's run had not finished. Both have passed since on the release RTL of their slices, sched_alloc with a wrapper that loads its queue registers through a narrow port (table under Layout), so every slice in the table now passes.
-- The units dense, sched and cfg were not laid out whole, because each is past what this machine can route even at its smallest size. They are laid out as slices, and some of their logic is in no slice (`weakness:pnr-slices`).
-- The `topn` case on the synthesized netlist fails with every flop started at X, because a three-valued simulation cannot resolve one BX bit that resets for either value of its voted copy (`gate:case_topn_x`). No routed netlist has been simulated.
-- Two scheduler proofs, sched_region and sched_words, are complete with four descriptor slots but bounded at 27 and 36 cycles with sixteen, the size of the design (`weakness:bounded-proofs`).
-- The CI time aim of half an hour on two cores: `make ci` now takes 20.0 minutes on eight cores, but about 151 CPU minutes, so about an hour and a quarter on two (`weakness:ci-two-cores`).
-- No top-level case makes the latency watchdog count, because no stimulus that the specification allows makes a record late or missing (`weakness:watchdog-top-level`).
+- a layout of either whole block. Each is past what this machine can route, and so are the concentrator's dense, sched and cfg units even at their smallest sizes, so they are laid out as units and slices, and some logic is in no layout (`weakness:pnr-slices`, `target:evb-layout`).
+- `make pnr` for the event buffer's copy (evb_pack), which has no result (`target:pnr-evb-pack`)
+- the concentrator's `topn` case on the synthesized netlist with every flop started at X, because a three-valued simulation cannot resolve one BX bit that resets for either value of its voted copy (`gate:case_topn_x`). No routed netlist has been simulated.
+- hold at BC before clock-tree synthesis in `make synth BLOCK=evb` on the store macro data pins, which the flow's hold repair closes in the layout of the store
+- two scheduler proofs, sched_region and sched_words, which are complete with four descriptor slots but bounded at 27 and 36 cycles with sixteen, the size of the design (`weakness:bounded-proofs`)
+- the CI time aim of half an hour on two cores (`weakness:ci-two-cores`)
+- the uplink framer with FEC, which the requirements ask for next to the event buffer and which is not built (`feature:uplink-framer`)
 
-## Release 1.1
+No top-level case makes the latency watchdog count, because no stimulus that the specification allows makes a record late or missing (`weakness:watchdog-top-level`).
+The known-issues list holds no data corruption and no hang of either block.
 
-Release 1.1 (2026-12-21) adds the event buffer (section Event buffer) to the concentrator of release 1.0.
-The concentrator's RTL is unchanged since release 1.0: every file of rtl/vae.f is as in commit 7cc1ffd, and its section Release 1.0 above still holds.
-The event buffer's RTL is that of commit e13febe, unchanged since. Its figures are in the table under Event buffer results, each with the make target that measured it.
-
-For the event buffer, the release passed:
-
-- `make ci` on a clean clone with an empty HOME (see Running), with its model tests, five unit scripts, 64 top-level cases, three proofs, its 30 mutants and its coverage
-- every target of its plan in the results table, except the layout of the whole block listed below
-- the three closure changes, each with its tests: the store in two fakeram7_256x256 macros, one zero-suppression pipeline shared by the modules (row writes at P1 + 20 + r, first word 37 cycles after the L1A for a 45-word packet, pinned by evb:packet_sizes), and the APB handshake, counters, interrupt status and apply request in shared modules of rtl/common
-- `make synth BLOCK=evb` on the release RTL, with setup met at WC before placement and every triplicated register keeping its three copies
-- the gate-level checks on that netlist: reset from X with every control output known, and the `l1a_flood` case against the model with the flops started at 0 or 1 and at X
-- `make sweep BLOCK=evb` on the release RTL, with all 12 builds of N_MODULES 1 to 3 and EVENTS 4, 8, 16 and 32 (table under Event buffer parameter sweep)
-- `make pnr` for the ring with its three macros and for the store with its two macros beside the readout, each with every net routed, no router DRC violation and no negative setup or hold slack at WC and BC (table under Event buffer layout)
-- the two open points of its specification, now settled and each pinned by a case: an upset counts and sets `IRQ_STATUS.SEU` in its own cycle, with `o_irq` from two cycles later (evb:upset_irq), and relock boundaries are at least 19 cycles apart (evb:relock_spacing)
-
-For the event buffer, the release did not pass:
-
-- a layout of the whole block with its macros. At N_MODULES 1 and EVENTS 4 it is still 78,790 cells, past what this machine can route, so its units are laid out instead, and the input unit, the trigger, the timer and the top level are in no layout (`target:evb-layout`).
-- `make pnr` for the copy (evb_pack) and the register unit (evb_cfg). Both runs were started on the final RTL and were still in detailed routing at the end of the session, so they have no result (`target:pnr-evb-pack`, `target:pnr-evb-cfg`).
-- hold at BC before clock-tree synthesis in `make synth BLOCK=evb` (-20.9 ps on the 320 store macro data pins), which the flow's hold repair closes in the layout of the store (+7.8 ps)
-- the CI time aim of half an hour: the last run took 37.5 minutes on eight cores beside layouts and 238 CPU minutes, so two cores need about two hours (`weakness:ci-two-cores`)
-
-The known-issues list holds no data corruption and no hang of either block, and it lists the uplink framer with FEC, which the requirements ask for next to the event buffer, as a feature not yet built.
+Release 1.0 (2026-12-21) was the concentrator alone, with the RTL of commit 7cc1ffd, and release 1.1 (2026-12-21) added the event buffer, with its RTL of commit e13febe. The README of commit cd515e1 records what each passed.
 
 ## Running
 
 The test command is `make ci`. It runs `lint`, `elab`, the model tests, the unit scripts, the top-level cases of both blocks, the proofs and the mutants side by side under one `make -j$(JOBS)`, and then `coverage` once all of them have passed.
 Each runner takes the slots of its further jobs from make's job server, so together they stay at `JOBS` slots (default `nproc`), and a failing check does not stop the others.
 `.ci/run` installs the Python packages (numpy, pytest, onnx, onnxruntime) into a virtual environment and runs it.
-One run of `.ci/run` on a clean clone of commit 3b0c260 with an empty HOME passed in 37.5 minutes on the 8-core machine with `JOBS` at its default of 8, beside three layouts, the event buffer's sweep and its gate-level checks, which ran at low priority: 190 model tests, 14 unit scripts, 71 concentrator and 64 event buffer top-level cases, 10 proofs and 57 mutants killed. The concentrator's RTL has 100.0% of 1,220 lines and 100.0% of 1,178 branches covered with 24 of 24 cover points hit, and the event buffer's 100.0% of 733 lines and 99.8% of 800 branches with 45 of 45. The run took 238 CPU minutes of its own. The later commits change documents and the gate-level runner, which `make ci` does not run.
+One run of `.ci/run` on a clean clone of commit 987e4fb with an empty HOME passed in 25.9 minutes on the 8-core machine with `JOBS` at its default of 8, beside a layout, the concentrator's synthesis and both sweeps, which ran at low priority: 213 model tests, 14 unit scripts, 83 concentrator and 66 event buffer top-level cases, 10 proofs and 57 mutants killed. The concentrator's RTL has 100.0% of 1,223 lines and 100.0% of 1,235 branches covered with 25 of 25 cover points hit, and the event buffer's 100.0% of 733 lines and 99.8% of 800 branches with 46 of 46. The run took 152 CPU minutes of its own. The later commits change documents only.
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices and Bitwuzla, Verible, and Python 3.11 must be on PATH.
 
 The top-level cases share one pool of `JOBS` slots (default `nproc`), and each case starts as soon as its stimulus and its build are ready.
@@ -133,9 +122,8 @@ For this reason the coverage figures do not include that case.
 
 ### Parameter sweep
 
-`make sweep` was last run whole on 2026-12-21 with `JOBS=2` on commit 7cc1ffd, whose RTL is the RTL of this release (2 h 13 min at low priority beside layouts and a synthesis).
+`make sweep` was last run whole on 2026-12-22 with `JOBS=3` on commit 1e19709, whose RTL, model and sweep cases are those of main (55 min at low priority beside a layout, a synthesis and a CI run).
 Every build passed lint, elab and its case (top:sweep_mM_lL).
-The later commits change the model's truncation counting cycles and make the testbench fail an APB operation without an `E` line, and they do not change the RTL or the sweep cases' expectations. top:sweep_m1_l4 and top:sweep_m2_l6 were run again with that testbench and pass.
 
 | build | lint | elab | case | result |
 |---|---|---|---|---|
@@ -168,23 +156,23 @@ Each figure was measured by the make target in its row on the default build (N_M
 | float encoder against onnxruntime, worst relative difference | <= 1e-4 | 0 | `make test` (dv/model test_float_matches_onnxruntime) |
 | lane words differing from the model with one upset per crossing and one single-bit weight error per 64 crossings (2,100 upsets, 33 weight errors) | 0 | 0, SEU and SCRUB_FIX counters equal to the injections | `make test` (top:tmr_upsets) |
 | longest time between two scrubs of one weight word | < 256 crossings | 145 crossings (one pass every 1,304 cycles, checked through SCRUB_PASS reads) | `make test` (top:tmr_upsets) |
-| L from 6 to 16 (default 8), and L changed under traffic | every record at its L | pass | `make test` (top:enc_latency_6, top:enc_latency_16, top:latency_8_to_6, top:latency_6_to_16) |
+| L from 6 to 16 (default 8), and L changed under traffic, also twice in a row | every record at its L | pass | `make test` (top:enc_latency_6, top:enc_latency_16, top:latency_8_to_6, top:latency_6_to_16, top:latency_two_swaps) |
 | encoder rate: three modules through conv (144 MACs per cycle) and dense (256 MACs per cycle) in each nine-cycle crossing | every latent of every module equal to the model | pass | `make test` (top:enc_showers, top:full_scale) |
 | top-N with N from 1 to 12 | every record equal to the model | pass, N = 1 and N = 12 among the cover points | `make test` (top:topn), `make coverage` |
-| over-committing configuration refused at the swap, old one kept | refused | pass | `make test` (top:refused_swaps, top:stall_refused_bank) |
+| over-committing configuration refused at the swap, old one kept | refused | pass, and `SWAP_STATUS` shows the refusal from the cycle of the swap | `make test` (top:refused_swaps, top:stall_refused_bank, top:swap_status_in_x) |
 | double-bit weight error zeroes that crossing's latents and sets an error bit | zero latents, bit set, no other change | pass | `make test` (top:double_bit, top:scrub_double) |
 | corner cases: BCR in flight, bank swap while dense holds a crossing, every cell at full scale, quotas changed under flood, a module realigning while the others run | equal to the model | pass | `make test` (top:bcr_in_flight, top:bank_swap_dense, top:full_scale, top:thr_flood_quota, top:link_errors, top:realign_word_cycle) |
-| reset in mid-traffic, and an APB access in the first cycle after reset ends | equal to the model | pass | `make test` (top:reset_mid_traffic, top:apb_after_reset, top:reset_stalled_access) |
-| RTL line and branch coverage over the top-level cases (70 cases, top:fixed_latency_100k runs without coverage) | >= 90% | 100.0% of 1,220 lines, 100.0% of 1,178 branches (14 excluded lines, each with its reason in dv/coverage_exclusions.txt) | `make coverage` |
-| test plan cover points hit | all | 24 of 24 | `make coverage` |
+| reset in mid-traffic, an APB access in the first cycle after reset ends, and accesses held across a reset, which complete with PSLVERR | equal to the model | pass | `make test` (top:reset_mid_traffic, top:apb_after_reset, top:reset_stalled_access, top:apb_reset_cut) |
+| RTL line and branch coverage over the top-level cases (82 cases, top:fixed_latency_100k runs without coverage) | >= 90% | 100.0% of 1,223 lines, 100.0% of 1,235 branches (14 excluded lines, each with its reason in dv/coverage_exclusions.txt) | `make coverage` |
+| test plan cover points hit | all | 25 of 25 | `make coverage` |
 | mutants killed | 30, at most 2 waived | 27 killed, 2 proved equivalent with eqy (`make mutants-equiv`), 1 waived with its reason (dv/mutants/mutants.tsv) | `make mutants` |
 | Verilator -Wall and slang on each shipped build, every waiver with a reason | clean | clean on the default build (one Verilator waiver and one slang flag, each with its reason) and on all 15 sweep builds | `make lint`, `make sweep` |
 | latches, combinational loops, undriven and multiply driven nets | none | none on the default build and on all 15 sweep builds | `make elab`, `make sweep` |
 | N_MODULES 1 to 3 and N_LANES 4 to 8 | every build passes | 15 of 15 (table under Parameter sweep) | `make sweep` |
-| CI run time on a clean clone | half an hour | 37.5 min on the 8-core machine with `JOBS=8` beside three layouts at low priority (20.0 min on the idle machine before the event buffer's closure), 238 CPU minutes, so about two hours on two cores (`weakness:ci-two-cores`) | `.ci/run` (`make ci`) |
-| setup slack at 2778 ps, slow corner (WC) | >= 0 | +271.3 ps, 0 failing endpoints, worst from the strobe port register through the timer's phase multiplexer into the allocator's DRR registers in u_sched; +519.5 ps from the inputs | `make synth` |
+| CI run time on a clean clone | half an hour | 25.9 min on the 8-core machine with `JOBS=8` beside a layout, a synthesis and both sweeps at low priority, 152 CPU minutes, so about an hour and a quarter on two cores (`weakness:ci-two-cores`) | `.ci/run` (`make ci`) |
+| setup slack at 2778 ps, slow corner (WC) | >= 0 | +320.2 ps, 0 failing endpoints, worst from the strobe port register through the timer's phase multiplexer into the formatter's lane registers and the allocator's DRR registers in u_sched; +519.5 ps from the inputs | `make synth` |
 | hold slack at the fast corner (BC), before clock-tree synthesis | >= 0 | +16.7 ps | `make synth` |
-| triplicated registers that keep their three copies | all | 281 of 281 (11,740 flops per copy) | `make synth` |
+| triplicated registers that keep their three copies | all | 284 of 284 (11,743 flops per copy) | `make synth` |
 | synthesized netlist against the model in one top-level case, in Icarus with the ASAP7 cell models | pass | gate:case_topn passes with the flops started at 0 or 1; with the flops at X it fails (`gate:case_topn_x`) | `make pnr UNIT=gate` |
 | synthesized netlist started from X leaves reset with every control output known and the lanes at zero | pass | gate:reset_held and gate:reset_random pass | `make pnr UNIT=gate` |
 | worst setup and hold slack at 2778 ps at WC and BC, each unit or slice laid out | >= 0 | met in all 15 runs in the table under Layout, one per unit or slice; sched_alloc missed it in two earlier runs with a former wrapper | `make pnr UNIT=name` |
@@ -192,35 +180,35 @@ Each figure was measured by the make target in its row on the default build (N_M
 | units laid out and passing | all seven | timer with health, input, conv and select whole, dense by its latent-column slice, sched by its four slices (sched_ring, sched_tbuf, sched_alloc, sched_format), cfg by cfg_apb, cfg_settings, cfg_swap, cfg_wbank_group, cfg_wbank_set and cfg_wbank_dense; some logic of dense, sched and cfg is in no slice (`weakness:pnr-slices`) | `make pnr` |
 | proofs | all pass, depth stated | 7 pass: tmr_voter, bank_swap, sched_slots, sched_guarantee and sched_scan complete by k-induction; sched_region and sched_words complete with four descriptor slots and bounded at 27 and 36 cycles with sixteen (see [Proofs](doc/formal.rst) and `weakness:bounded-proofs`); `make formal-deep` to 90 cycles did not finish | `make formal` |
 
-The `make synth` rows come from a run with the eight units kept as hierarchy on commit 7cc1ffd, whose RTL and syn/ files are those of this release (716,814 cells, 94,072 flops, 96,664 um2, 1 h 40 min for the whole target on 2026-12-21 beside three layouts and the sweep, 3.2 GB peak).
-The worst setup paths end in the allocator's DRR registers, because the allocator's scan and counts are built as trees. A run on commit d0738cd, before that change, met setup by only +4.0 ps on the path into the allocator scan (`weakness:timing-margin`).
+The `make synth` rows come from a run with the eight units kept as hierarchy on commit 76865ee, whose RTL and syn/ files are those of main (713,731 cells, 94,081 flops, 96,415 um2, 1 h 10 min for the whole target on 2026-12-22 beside three layouts, the sweeps and test runs).
+The worst setup paths run from the strobe port register through the timer's phase into the formatter's lane registers and the allocator's DRR registers, because the allocator's scan and counts are built as trees. A run on commit d0738cd, before that change, met setup by only +4.0 ps on the path into the allocator scan (`weakness:timing-margin`).
 
 | unit | cells | area (um2) | flops | triplicated flops | worst setup slack at WC (ps) | worst hold slack at BC (ps) |
 |---|---|---|---|---|---|---|
-| u_timer | 794 | 125.2 | 168 | 168 | +1490.8 | +55.2 |
+| u_timer | 794 | 125.2 | 168 | 168 | +1454.8 | +55.2 |
 | u_input | 66,799 | 9,580.5 | 11,215 | 987 | +519.5 | +29.8 |
-| u_conv | 54,900 | 7,263.3 | 4,625 | 1,005 | +1547.9 | +16.7 |
-| u_dense | 101,007 | 13,035.6 | 7,010 | 1,206 | +1505.0 | +16.7 |
-| u_select | 20,048 | 2,955.2 | 3,332 | 1,365 | +1449.7 | +16.7 |
-| u_sched | 282,121 | 38,085.7 | 40,969 | 21,201 | +271.3 | +30.8 |
-| u_cfg | 186,439 | 24,830.0 | 25,532 | 8,067 | +1087.5 | +31.0 |
-| u_health | 4,684 | 785.3 | 1,215 | 1,215 | +749.6 | +46.1 |
-| top level | 22 | 3.7 | 6 | 6 | +893.3 | +27.8 |
+| u_conv | 54,398 | 7,210.6 | 4,625 | 1,005 | +1560.6 | +16.7 |
+| u_dense | 100,016 | 12,925.4 | 7,010 | 1,206 | +1372.8 | +16.7 |
+| u_select | 19,735 | 2,902.2 | 3,332 | 1,365 | +1394.6 | +16.7 |
+| u_sched | 281,338 | 37,915.8 | 40,978 | 21,210 | +320.2 | +30.8 |
+| u_cfg | 185,945 | 24,965.9 | 25,532 | 8,067 | +1107.1 | +31.0 |
+| u_health | 4,684 | 785.3 | 1,215 | 1,215 | +736.2 | +46.1 |
+| top level | 22 | 3.7 | 6 | 6 | +965.3 | +27.8 |
 
-The gate-level checks of `make pnr UNIT=gate` were last run on 2026-12-21 on the 716,814-cell netlist of the `make synth` run on commit 7cc1ffd, the netlist of this release (29 min for the target, 8.3 GB peak in the Icarus builds). In Icarus the netlist leaves reset from X with every control output known and the lanes at zero, with the inputs held and with random inputs (gate:reset_held, gate:reset_random, 200 cycles after reset each). It passes the `topn` top-level case against the reference model with its flops started at 0 or 1 (gate:case_topn, 240 crossings, 1,680 lane words and 211 APB results and completion cycles, 25 min of simulation). With the flops started at X the case fails on a BX bit that the three-valued simulation cannot resolve (`gate:case_topn_x` under Known issues).
+The gate-level checks were last run on 2026-12-22 on the 713,731-cell netlist of the `make synth` run on commit 76865ee, the netlist of this release, by dv/gate/run_gate.py (the script of `make gate` and `make pnr UNIT=gate`) with one job at a time beside a layout (27 min, 8.3 GB peak in the Icarus builds). In Icarus the netlist leaves reset from X with every control output known and the lanes at zero, with the inputs held and with random inputs (gate:reset_held, gate:reset_random, 200 cycles after reset each). It passes the `topn` top-level case against the reference model with its flops started at 0 or 1 (gate:case_topn, 240 crossings, 1,680 lane words and 211 APB results and completion cycles, 19 min of simulation). With the flops started at X the case fails on a BX bit that the three-valued simulation cannot resolve (`gate:case_topn_x` under Known issues).
 
 Sched, dense and cfg are too large to lay out whole on this machine, so the whole units will not be laid out, and each is covered by slices instead.
-Their cell and flop counts come from the synthesis step of `make pnr UNIT=name`, which synthesizes the slice alone and flat.
+Their cell and flop counts come from the synthesis step of `make pnr UNIT=name`, which synthesizes the slice alone and flat. The counts of sched_ring, cfg_apb and cfg_swap come from their runs under Layout on the RTL of this release. The whole-unit counts come from that step on commit 22136b5, before later changes to the RTL of sched and cfg.
 
 | unit (whole, cells) | slice | top and parameters | cells | flops |
 |---|---|---|---|---|
-| sched (88,330 at N_MODULES 1, N_LANES 4) | sched_ring | vae_ring, N_MODULES 1 | 33,750 | 6,496 |
+| sched (88,330 at N_MODULES 1, N_LANES 4) | sched_ring | vae_ring, N_MODULES 1 | 34,191 | 6,499 |
 | | sched_tbuf | vae_tbuf, N_MODULES 1 | 30,586 | 6,937 |
 | | sched_alloc | vae_alloc_slice (syn/vae_alloc_slice.sv), N_MODULES 1, N_LANES 4, vae_alloc behind its queue registers, which are loaded through a narrow port | 31,563 | 2,766 |
 | | sched_format | vae_format, N_MODULES 1, N_LANES 4 | 8,039 | 556 |
 | dense (100,025) | dense_column | vae_dense_slice (syn/vae_dense_slice.sv), COLUMN 0, one latent column of vae_dense | 10,545 | 1,820 |
-| cfg (181,623 at N_MODULES 1, N_LANES 4) | cfg_apb | vae_apb, N_MODULES 1, N_LANES 4 | 2,956 | 185 |
-| | cfg_swap | vae_swap, N_MODULES 1, N_LANES 4 | 312 | 63 |
+| cfg (181,623 at N_MODULES 1, N_LANES 4) | cfg_apb | vae_apb, N_MODULES 1, N_LANES 4 | 2,935 | 185 |
+| | cfg_swap | vae_swap, N_MODULES 1, N_LANES 4 | 320 | 63 |
 | | cfg_settings | vae_mod_settings, MODULE_INDEX 0, N_LANES 4 | 8,789 | 2,538 |
 | | cfg_wbank | vae_wbank, both weight banks, too large to lay out | 124,739 | 17,529 |
 | | cfg_wbank_group | vae_wbank_words, BASE 0, WORDS 48, one of the six groups of 48 dense slice words | 17,233 | 1,872 |
@@ -231,7 +219,7 @@ sched_alloc meets setup with +672.7 ps at WC and hold with +32.7 ps at BC before
 
 ### Layout
 
-Each run below is one `make pnr UNIT=name`, last run on 2026-12-21, with slack at 2778 ps from the flow's final reports as printed by syn/pnr_report.py.
+Each run below is one `make pnr UNIT=name`, run on 2026-12-21 or 2026-12-22, with slack at 2778 ps from the flow's final reports as printed by syn/pnr_report.py.
 The reset is timed like any other input in every run.
 A unit laid out alone sees its inputs launched from an ideal clock edge while its own flops sit behind the clock tree, so the hold repair adds buffers on inputs that feed flops directly, and syn/pnr_hold.tcl lets it add up to 60% new buffers instead of the default 20%.
 
@@ -242,10 +230,10 @@ A unit laid out alone sees its inputs launched from an ideal clock edge while it
 | sched_format | vae_format, N_MODULES 1, N_LANES 4 | 84fdda1 | 8,039 / 9,498 | 1,060.3 | 45.8% | +821.0 / +1,370.7 | +23.1 / +13.7 | 0 | 0 | 1,339 | 43 min | pass |
 | cfg_settings | vae_mod_settings, MODULE_INDEX 0, N_LANES 4 | 84fdda1 | 8,789 / 9,598 | 1,686.4 | 43.3% | +461.8 / +739.9 | +54.9 / +20.8 | 0 | 0 | 215 | 46 min | pass |
 | select | vae_select | copy of 3a0e8d8, select logic as now | 19,995 / 22,077 | 3,174.1 | 43.3% | +968.5 / +1,457.9 | +32.6 / +2.7 | 0 | 0 | 2,221 | 2 h 29 min of flow steps, 8.0 GB peak | pass |
-| cfg_apb | vae_apb, N_MODULES 1, N_LANES 4, utilization 30% | 814853e | 2,980 / 4,049 | 426.2 | 37.8% | +592.4 / +843.4 | +5.4 / +10.6 | 0 | 0 | 19 | 1 h 00 min beside the conv layout, 2.0 GB peak | pass |
-| cfg_swap | vae_swap, N_MODULES 1, N_LANES 4 | 84fdda1 | 312 / 366 | 53.7 | 45.1% | +726.5 / +909.8 | +4.5 / +10.0 | 0 | 0 | 4 | 5 min | pass |
+| cfg_apb | vae_apb, N_MODULES 1, N_LANES 4, utilization 30% | 9c742d4 | 2,935 / 3,979 | 423.2 | 37.6% | +575.0 / +840.8 | +4.1 / +9.8 | 0 | 0 | 9 | 30 min with two threads beside three layouts and a synthesis, 2.0 GB peak | pass |
+| cfg_swap | vae_swap, N_MODULES 1, N_LANES 4 | 9c742d4 | 320 / 381 | 54.4 | 45.7% | +738.0 / +916.5 | +0.7 / +9.9 | 0 | 0 | 6 | 4 min with one thread | pass |
 | input | vae_input, N_MODULES 1 | 1ef9629 | 36,554 / 40,495 | 5,367.6 | 43.7% | +31.0 / +1,024.5 | +78.0 / +26.1 | 0 | 0 | 4,734 | 1 h 37 min, 12.1 GB peak | pass |
-| sched_ring | vae_ring, N_MODULES 1 | 1ef9629 | 33,750 / 36,972 | 5,307.5 | 43.6% | +24.3 / +506.4 | +109.9 / +43.4 | 0 | 0 | 924 | 1 h 51 min, 12.6 GB peak | pass |
+| sched_ring | vae_ring, N_MODULES 1 | 76865ee | 34,191 / 36,891 | 5,326.4 | 43.4% | +9.4 / +481.4 | +109.8 / +42.9 | 0 | 0 | 4,498 | 1 h 36 min with four threads beside three layouts, two syntheses and test runs, 12.6 GB peak in detailed routing | pass |
 | conv | vae_conv | 1f1ec9e | 55,260 / 66,087 | 8,237.2 | 45.3% | +518.3 / +1,210.9 | +36.5 / +5.3 | 0 | 0 | 11,591 | 2 h 47 min with six threads, 18.5 GB peak in detailed routing | pass |
 | sched_tbuf | vae_tbuf, N_MODULES 1 | 7cc1ffd | 30,586 / 34,943 | 5,228.4 | 44.4% | +76.9 / +608.0 | +83.9 / +31.4 | 0 | 0 | 3,992 | 2 h 08 min with four threads beside a layout, a synthesis and the sweep, 11.9 GB peak in detailed routing | pass |
 | cfg_wbank_set | vae_wbank_set, the conv, bias and shift words of one bank | 7cc1ffd | 10,934 / 10,552 | 1,541.9 | 40.5% | +233.4 / +673.5 | +56.2 / +21.5 | 0 | 0 | 215 | 1 h 58 min with two threads beside two layouts, a synthesis and the sweep, 4.5 GB peak | pass |
@@ -256,8 +244,8 @@ A unit laid out alone sees its inputs launched from an ideal clock edge while it
 The first cfg_apb run stopped in I/O placement because its 1,410 ports outnumbered the pin sites of a die at 40% utilization, so cfg_apb is laid out at 30%.
 The first dense_column run stopped in clock-tree synthesis, where the hold repair reached the default buffer limit with 1,025 endpoints still failing, and that led to syn/pnr_hold.tcl.
 The select run was stopped twice in detailed routing, once at the end of a session and once by the kernel's out-of-memory killer while a synthesis and a gate-level simulation ran beside it, and its third start went on from global routing. It was laid out on a copy of commit 3a0e8d8 with the changes of that time, whose select logic, package and shared modules used by select are the same as in this release. Three select assertions have since been disabled in reset, which synthesis does not read.
-cfg_apb was laid out again on commit 814853e, because its read-data register now has a reset.
 For every run in the table, `git diff` from its commit to this release shows no change in the RTL files of its unit, apart from those select assertions.
+sched_ring, cfg_apb and cfg_swap were laid out again on the RTL of this release and passed in their first starts. sched_ring's worst setup path at WC, +9.4 ps, runs from the input `i_enc_tag` to the output `o_fixed_discard` through the replacement compare and the sum of both kinds of discard, so it is a port-to-port path timed against the SDC's budgets on each side, and it is where the ring is tightest. sched_ring's 4,498 hold buffers are counted by instance name in its final netlist, because the buffer count in the flow's log of the hold repair restarts during the repair and ends at 7.
 cfg_wbank_set was started twice before and stopped by hand in detailed routing each time to free memory, and its third start passed.
 sched_tbuf passed in its first start.
 sched_alloc did not pass in its first two runs, on commits 7cc1ffd and b054711 with the former wrapper. The first, at 40% utilization and density 0.55 and resumed after a stop by hand in global routing, passed clock-tree synthesis with setup met by +147.2 ps and 15,518 hold buffers (31.4% new), nearly all on the paths from input ports into the wrapper's queue registers. Global routing then stopped with overflow on every layer after 30 iterations (7,334 in all, at most 30 horizontal and 28 vertical). The second, at 30% and density 0.40, stopped in clock-tree synthesis when the hold repair reached its buffer limit with 17,904 buffers and -47.5 ps left on the same paths. The wrapper now loads those registers through a narrow port (commit 1a3b7d0). With it the third run, at the default 40% and density 0.55, passed in its first start on a clean copy of commit 8c32017, whose vae_alloc and wrapper are those of commit 1a3b7d0, with 1,319 hold buffers and 0 violations after the fifth detailed-routing iteration. A run of this wrapper started in the session before was cut off in detailed routing by a machine restart and has no result.
@@ -317,7 +305,7 @@ The ports, registers, packet format and timing are specified in the [event buffe
 
 The event buffer's APB handshake, counters, interrupt status and apply request are built from four modules in rtl/common, which a later block with its own register map can use as they are.
 Each keeps its state in vae_tmr_reg instances and gives one mismatch output for the block's SEU counter.
-The concentrator keeps its own versions in vae_apb and vae_health, because its RTL stays unchanged after the release.
+The concentrator keeps its own versions in vae_apb and vae_health, which have not been moved onto them.
 
 | module | parameters | the block gives | the block gets |
 |---|---|---|---|
@@ -328,6 +316,7 @@ The concentrator keeps its own versions in vae_apb and vae_health, because its R
 
 - A read and a transfer with a decode error complete in their first access cycle. A write without a decode error waits while the block holds the stall, and ends with PSLVERR if the block refuses it.
 - PRDATA is sampled in the setup phase and reads zero after a decode error.
+- An access phase with no transfer behind it, because a reset cut the transfer or fell in its setup phase, completes with PSLVERR and PRDATA zero once PREADY is back.
 - A status bit that is set and cleared in the same cycle stays set. Only the bits of STATUS_MASK are stored.
 - `o_irq` follows the status and enable words of the cycle before and is low in the first cycle after reset.
 - The load comes at the first boundary that is at least LEAD cycles after the cycle of the apply strobe.
@@ -339,7 +328,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | figure | target | measured | make target |
 |---|---|---|---|
 | every valid L1A gives one packet in L1A order or one counted miss reported in the next header, over 100,000 crossings with L1As at 1 in 40 crossings on average, bursts past the store depth, random backpressure with long stalls, a BCR, a link loss, a realignment and an L1_LATENCY change | all | 2,675 packets and 5 misses for 2,680 valid L1As (39 L1A errors), every packet equal to the model and every gap in the event numbers equal to the next header's miss field | `make test` (evb:long_100k) |
-| packets equal to the bit-exact model, every CRC checked by the testbench receiver | all | 26,858 packets in 64 cases equal to the model word for word, each at its first-word cycle, 19,903 APB results, and `o_irq` compared in every cycle | `make test` (every evb case) |
+| packets equal to the bit-exact model, every CRC checked by the testbench receiver | all | 26,870 packets in 66 cases equal to the model word for word, each at its first-word cycle, 20,039 APB results, and `o_irq` compared in every cycle | `make test` (every evb case) |
 | cycles carrying a word while ready is high and a packet is stored | >= 95% | 99.9% (34,265 of 34,285 cycles) in evb:long_100k, with L1As at 1 in 40 crossings on average and bursts past the store depth, and ready low for a random 0 to 60% of cycles, or for 20 to 200 crossings at a time in about one stretch in ten; 100.0% in evb:l1a_flood, with an L1A in every crossing while ready is low until the store is full, and ready high for the drain | `make test` (evb:long_100k, evb:l1a_flood) |
 | sampled L1A to the first header word, empty store, ready high | at most 45 cycles, exact figure in the specification | 37 cycles for a 45-word packet (the specification's P1 + 23 + R), and every first word of every case at the cycle the model gives | `make test` (evb:packet_sizes, every evb case) |
 | packets differing from the model with one TMR upset per crossing and one single-bit RAM error per 64 crossings over the ring and the store | 0 | 0 of 326 packets, with 2,980 upsets and 46 RAM errors over 3,020 crossings | `make test` (evb:upsets) |
@@ -348,39 +337,39 @@ Each figure was measured by the make target in its row on the default build (N_M
 | proofs: queue order, accepted plus missed equals valid, the copy reads the right row, no read before the copy is complete, the stream holds while stalled | all pass, depth stated | 3 proofs with 4 tasks pass, all complete at small sizes ([Proofs](doc/formal.rst)) | `make formal` |
 | mutants of the event buffer's units, drawn with the script over its units, half in control logic | 30, at most 2 waived | 30 drawn (M32 to M61 in dv/mutants/mutants.tsv, 16 in control logic), 30 killed by their unit scripts, none waived | `make mutants` |
 | RTL line and branch coverage over the event buffer's cases (evb:long_100k runs without coverage) | >= 90% | 100.0% of 733 lines, 99.8% of 800 branches (28 excluded lines, 26 of them in constant functions and 2 unreachable array-bound clamps, each with its reason in dv/coverage_exclusions.txt); the two branches not taken are the saturation of the shared aligner's good-frame streak, which the concentrator's cases take, and the `if` of the early return in the copy's near_count function (vae_evb_pack.sv line 74), whose line is counted as hit, which was not looked into further | `make coverage` |
-| test plan cover points hit | all | 45 of 45 | `make coverage` |
+| test plan cover points hit | all | 46 of 46 | `make coverage` |
 | setup slack at 2778 ps at WC, before placement | >= 0 | +649.6 ps, 0 failing endpoints, worst from `i_mod_data` into the input unit's capture registers | `make synth BLOCK=evb` |
 | hold slack at BC, before clock-tree synthesis | >= 0 after layout | -20.9 ps on 320 endpoints, all of them data pins of the store macros driven straight from the copy's store port flops; closed in the layout of the store (+7.8 ps at BC in evb_store_readout under Layout) | `make synth BLOCK=evb`, `make pnr UNIT=evb_store_readout` |
 | synthesized netlist in Icarus with the ASAP7 cell models and behavioural models of the RAM macros: reset from X with every control output known and `o_ro_data` at zero, and one top-level case against the model | pass | gate:evb_reset_held and gate:evb_reset_random pass; gate:evb_case_l1a_flood passes with the flops started at 0 or 1 and gate:evb_case_l1a_flood_x with them at X, each with 47 packets equal word for word, every CRC checked, and 28 APB results and completion cycles | `make gate BLOCK=evb` |
-| layout of the whole block with its macros at 360 MHz, every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | the whole block is past what this machine can route, so four units are laid out at N_MODULES 1 and EVENTS 4 (`target:evb-layout`): evb_ring and evb_store_readout pass with all five macros, evb_pack and evb_cfg have no result yet (`target:pnr-evb-pack`, `target:pnr-evb-cfg`); table under Event buffer layout | `make pnr UNIT=name` |
+| layout of the whole block with its macros at 360 MHz, every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | the whole block is past what this machine can route, so four units are laid out at N_MODULES 1 and EVENTS 4 (`target:evb-layout`): evb_ring and evb_store_readout pass with all five macros, evb_cfg passes, and evb_pack has no result yet (`target:pnr-evb-pack`); table under Event buffer layout | `make pnr UNIT=name` |
 
-`make synth BLOCK=evb` was last run on commit e13febe, whose RTL is the RTL of the event buffer on main (23 min for the target beside four layouts and test runs, 0.6 GB peak): 136,035 cells, 25,840 flops, 11 macros and 56,214 um2, with 165 of 165 triplicated registers keeping their three copies.
+`make synth BLOCK=evb` was last run on commit 04c3b41, whose RTL is the RTL of the event buffer on main (18 min for the target beside three layouts and test runs): 137,181 cells, 25,840 flops, 11 macros and 56,330 um2, with 165 of 165 triplicated registers keeping their three copies.
 The closure changes took it down from the 168,360 cells, 31,644 flops, 19 macros and 89,053 um2 of the run on commit 6030f48, before them. The store went from ten fakeram7_2048x39 macros (33,941 um2 for u_store) to two fakeram7_256x256 (5,910 um2), and the copy's one shared zero-suppression pipeline took u_pack from 92,932 cells and 16,852 flops to 61,784 cells and 11,048 flops.
 Setup is met with +649.6 ps at WC and no failing endpoint. Before clock-tree synthesis, hold at BC fails by -20.9 ps on 320 endpoints, the 32 data bits of each of the ten words of a store row, whose macro pins are driven straight from the copy's store port flops and ask for 50 ps of hold. The layout of the store closes them with the flow's hold repair (evb_store_readout under Layout below).
 
 | unit | cells | area (um2) | flops | macros | triplicated flops | worst setup slack at WC (ps) | worst hold slack at BC (ps) |
 |---|---|---|---|---|---|---|---|
-| u_timer | 815 | 127.5 | 168 | 0 | 168 | +1728.0 | +53.5 |
+| u_timer | 815 | 127.5 | 168 | 0 | 168 | +1687.0 | +53.5 |
 | u_input | 11,197 | 1,978.2 | 3,234 | 0 | 270 | +649.6 | +30.8 |
 | u_ring | 13,372 | 32,017.0 | 1,867 | 9 | 657 | +1405.8 | +22.2 |
-| u_trigger | 4,561 | 732.2 | 1,068 | 0 | 1,068 | +1556.2 | +27.8 |
+| u_trigger | 4,561 | 732.2 | 1,068 | 0 | 1,068 | +1518.6 | +27.8 |
 | u_pack | 61,784 | 9,219.2 | 11,048 | 0 | 6,549 | +1555.8 | +29.0 |
-| u_store | 3,024 | 5,910.2 | 0 | 2 | 0 | +1715.3 | -20.9 |
-| u_readout | 8,886 | 1,086.3 | 863 | 0 | 159 | +1494.5 | +30.0 |
-| u_cfg | 32,380 | 5,140.4 | 7,586 | 0 | 7,554 | +1091.0 | +41.8 |
-| top level | 16 | 3.4 | 6 | 0 | 6 | +928.9 | +27.8 |
+| u_store | 3,024 | 5,910.2 | 0 | 2 | 0 | +1662.7 | -20.9 |
+| u_readout | 8,784 | 1,064.0 | 863 | 0 | 159 | +1522.2 | +31.0 |
+| u_cfg | 33,628 | 5,278.2 | 7,586 | 0 | 7,554 | +1008.9 | +36.5 |
+| top level | 16 | 3.4 | 6 | 0 | 6 | +960.3 | +27.8 |
 
-`make gate BLOCK=evb` was last run on 2026-12-21 on the netlist of the `make synth BLOCK=evb` run on commit e13febe, whose RTL is the event buffer's RTL on main, with the testbench of commit 2b59a10 (23 min for the target at low priority beside four layouts and a CI run, 1.8 GB peak per process in the Icarus build of the case testbench). That synthesis run wrote its netlist and then stopped on the hold check of its report, which the layout of the store closes.
+`make gate BLOCK=evb` was last run on 2026-12-22 on the netlist of the `make synth BLOCK=evb` run on commit 04c3b41, whose RTL is the event buffer's RTL on main, with the testbench of that commit (15 min for the target at low priority beside three layouts and test runs, 1.8 GB peak per process in the Icarus build of the case testbench). That synthesis run wrote its netlist and then stopped on the hold check of its report, which the layout of the store closes.
 The PDK's Verilog views of fakeram7_2048x39 and fakeram7_256x256 write the OR of the new word and the old one, so dv/gate/vae_gate_ram.sv takes their place in these checks.
 It has each macro's pins, gives the word in the cycle after its read, writes the whole word, starts with random contents and gives random data after a cycle without a read, as the RTL model of vae_ram_1rw does.
 From a start with every flop at X the netlist leaves reset with every control output known, `o_ro_valid` low and `o_ro_data` at zero, with the inputs held and with random inputs (gate:evb_reset_held, gate:evb_reset_random, 200 cycles after reset each), and none of the 11 macros sees an unknown enable, write enable or address after reset.
-It passes the `l1a_flood` case against the reference model with its flops started at 0 or 1 (gate:evb_case_l1a_flood, 14 min of simulation) and with them at X (gate:evb_case_l1a_flood_x, 13 min), with `o_irq` compared in every cycle.
+It passes the `l1a_flood` case against the reference model with its flops started at 0 or 1 (gate:evb_case_l1a_flood, 12 min of simulation) and with them at X (gate:evb_case_l1a_flood_x, 11 min), with `o_irq` compared in every cycle.
 That case has raw and zero-suppressed modules, an L1A in every crossing while `i_ro_ready` is low until the store is full and past it, then a drain under random backpressure, and the testbench compared 47 packets word for word with every CRC checked, 28 APB results and completion cycles and 123 `o_irq` and `o_busy` levels in each run.
 Other cases were run by hand only on earlier netlists (`weakness:evb-gate`), and no routed netlist has been simulated.
 
 ### Event buffer parameter sweep
 
-`make sweep BLOCK=evb` was run on 2026-12-21 with `JOBS=2` on commit 2b59a10, whose RTL is the event buffer's RTL on main (about an hour at low priority beside layouts and a CI run).
+`make sweep BLOCK=evb` was run on 2026-12-22 with `JOBS=3` on commit 68d9111, whose RTL and sweep cases are those of main (23 min at low priority beside layouts, a synthesis and a CI run).
 Every build passed lint, elab and its case (evb:sweep_mM_eE), which has raw and zero-suppressed modules, a burst of L1As past the store depth on a stalled stream, random backpressure, one upset, one single-bit store error and the counters read.
 
 | build | lint | elab | case | result |
@@ -410,13 +399,14 @@ The hold repair keeps 30 ps to spare in these runs (HOLD_SLACK_MARGIN in syn/con
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | evb_ring | vae_evb_ring, N_MODULES 1, its three fakeram7_2048x39, utilization 25% | b5ae86e | 6,004 / 11,587 | 11,466.5 | 26.0% | +5.2 / +1,042.7 | +83.2 / +10.9 | 0 | 0 | 5,181 | 2 h 02 min from clock-tree synthesis | pass |
 | evb_store_readout | vae_evb_store_readout (syn/vae_evb_store_readout.sv), EVENTS 4, the store with its two fakeram7_256x256 beside the readout | b834038 | 11,781 / 15,516 | 7,364.2 | 41.8% | +280.1 / +737.7 | +81.7 / +7.8 | 0 | 0 | 3,861 | 1 h 20 min | pass |
-| evb_cfg | vae_evb_cfg, N_MODULES 1, EVENTS 4 | 1724a55 | 13,549 / no result | | | | | | | 803 in clock-tree synthesis | over 2 h 15 min, in detailed routing at the end of the session | no result |
+| evb_cfg | vae_evb_cfg, N_MODULES 1, EVENTS 4 | 9c742d4 | 13,219 / 14,066 | 2,245.2 | 42.8% | +275.9 / +665.6 | +91.6 / +34.4 | 0 | 0 | 797 | 48 min with four threads beside two layouts, two syntheses and test runs, 6.1 GB peak in detailed routing | pass |
 | evb_pack | vae_evb_pack, N_MODULES 1 | e13febe | 38,311 / no result | | | | | | | 14,594 in clock-tree synthesis | over 1 h 45 min, in detailed routing at the end of the session | no result |
 
-The ring's RTL is unchanged since commit b5ae86e, apart from its RAM wrapper, which now reaches the same fakeram7_2048x39 through one more level of generate hierarchy. The RTL of the other three units is that of the event buffer on main.
+The ring's RTL is unchanged since commit b5ae86e, apart from its RAM wrapper, which now reaches the same fakeram7_2048x39 through one more level of generate hierarchy. The RTL of the other three units is that of the event buffer on main, evb_cfg's with the PSLVERR change of release 1.2.
 The first evb_ring run, without the hold margin, routed with 0 unrouted nets and 0 DRC violations and met setup (+178.5 ps at WC, +1,119.5 at BC), but missed hold at BC by -15.0 ps on an input path from `i_row` into a macro data pin, after the repair before routing had met it. The second run went on from its placement with the margin and passes. Its worst setup path, from the input `i_crossing` to a macro address pin, meets WC by only +5.2 ps, so the ring's port budget from the timer is where a whole-block layout would be tight.
 evb_store_readout ran before the margin was set and passed in its first start. Its 320 store macro data pins, which miss hold by -20.9 ps before clock-tree synthesis in `make synth BLOCK=evb`, meet it after the flow's hold repair. In this unit they are fed from its input ports through the SECDED encoders, where the block feeds them from the copy's store port flops.
-evb_cfg and evb_pack were started on the final RTL beside the other runs, the gate-level checks, the sweep and a CI run, with two and four threads, and were still running when the session ended, so they have no result (`target:pnr-evb-cfg`, `target:pnr-evb-pack`). evb_cfg met setup after clock-tree synthesis (+201.2 ps at WC) and had 513 router violations after its second detailed-routing iteration, and evb_pack met setup after clock-tree synthesis (+704.1 ps at WC) with 14,594 hold buffers and had begun detailed routing.
+evb_cfg passed in its first start on the RTL of release 1.2, and its detailed routing went from 3,014 violations after the first iteration to none. Its earlier run, on commit 1724a55, was still in detailed routing when that session ended.
+evb_pack was started on commit e13febe beside the other runs, the gate-level checks, the sweep and a CI run, with four threads, and was still running when that session ended, so it has no result (`target:pnr-evb-pack`). It met setup after clock-tree synthesis (+704.1 ps at WC) with 14,594 hold buffers and had begun detailed routing. Its RTL is unchanged since.
 
 ## Known issues
 
