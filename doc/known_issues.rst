@@ -29,7 +29,7 @@ Weaknesses
 - ``weakness:stall-cycles``: the expectation files pin the cycle in which every APB access completes (``E`` lines), PSLVERR writes at shadow addresses, bank writes after a refused bank swap and accesses stalled across a reset edge included. An ``E`` line is not compared when an earlier access that completed in another cycle has moved the setup phase of its operation, so only the first of a chain of late accesses is reported.
 - ``weakness:watchdog-top-level``: no top-level case makes the latency watchdog count, because no stimulus that the specification allows gives a late or missing fixed record or an overdue threshold word. Every top-level case that reads ``WATCHDOG`` expects 0 from the model and gets it. The formatter's missing and overdue reports are checked in unit:sched, which leaves out encoder beats so that fixed records go missing, and their counting and interrupt bit in unit:health. Because the ring binds a fixed record only at the output-active latency, the formatter's late report cannot fire in the design, and no test makes the formatter raise it. It stays as a check of the formatter's own inputs.
 - ``weakness:sweep-not-in-ci``: the parameter sweeps (lint, elab and one top-level case for each N_MODULES 1 to 3 and N_LANES 4 to 8 of the concentrator, and for each N_MODULES 1 to 3 and EVENTS 4, 8, 16 and 32 of the event buffer) take longer than the CI time aim allows, so they run under ``make sweep`` and ``make sweep BLOCK=evb`` and not in ``make ci``.
-- ``weakness:ci-two-cores``: ``make ci`` runs its checks side by side in one pool of ``JOBS`` slots. Its last run on a clean clone (commit 987e4fb, ``JOBS=8`` on the 8-core machine) took 25.9 minutes beside a layout, a synthesis and both sweeps at low priority, and 152 CPU minutes of its own. A CI machine with two cores therefore needs about an hour and a quarter and misses the half-hour aim. On the idle 8-core machine the run was not repeated.
+- ``weakness:ci-two-cores``: ``make ci`` runs its checks side by side in one pool of ``JOBS`` slots. Its last run on a clean clone (commit 987e4fb, ``JOBS=8`` on the 8-core machine) took 25.9 minutes beside layouts, a synthesis and both sweeps at low priority, and 152 CPU minutes of its own. A CI machine with two cores therefore needs about an hour and a quarter and misses the half-hour aim. On the idle 8-core machine the run was not repeated.
 
 Event buffer
 ------------

@@ -98,7 +98,7 @@ Release 1.0 (2026-12-21) was the concentrator alone, with the RTL of commit 7cc1
 The test command is `make ci`. It runs `lint`, `elab`, the model tests, the unit scripts, the top-level cases of both blocks, the proofs and the mutants side by side under one `make -j$(JOBS)`, and then `coverage` once all of them have passed.
 Each runner takes the slots of its further jobs from make's job server, so together they stay at `JOBS` slots (default `nproc`), and a failing check does not stop the others.
 `.ci/run` installs the Python packages (numpy, pytest, onnx, onnxruntime) into a virtual environment and runs it.
-One run of `.ci/run` on a clean clone of commit 987e4fb with an empty HOME passed in 25.9 minutes on the 8-core machine with `JOBS` at its default of 8, beside a layout, the concentrator's synthesis and both sweeps, which ran at low priority: 213 model tests, 14 unit scripts, 83 concentrator and 66 event buffer top-level cases, 10 proofs and 57 mutants killed. The concentrator's RTL has 100.0% of 1,223 lines and 100.0% of 1,235 branches covered with 25 of 25 cover points hit, and the event buffer's 100.0% of 733 lines and 99.8% of 800 branches with 46 of 46. The run took 152 CPU minutes of its own. The later commits change documents only.
+One run of `.ci/run` on a clean clone of commit 987e4fb with an empty HOME passed in 25.9 minutes on the 8-core machine with `JOBS` at its default of 8, beside layouts, the concentrator's synthesis and both sweeps, which ran at low priority: 213 model tests, 14 unit scripts, 83 concentrator and 66 event buffer top-level cases, 10 proofs and 57 mutants killed. The concentrator's RTL has 100.0% of 1,223 lines and 100.0% of 1,235 branches covered with 25 of 25 cover points hit, and the event buffer's 100.0% of 733 lines and 99.8% of 800 branches with 46 of 46. The run took 152 CPU minutes of its own. The later commits change documents only.
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys with Yices and Bitwuzla, Verible, and Python 3.11 must be on PATH.
 
 The top-level cases share one pool of `JOBS` slots (default `nproc`), and each case starts as soon as its stimulus and its build are ready.
@@ -169,7 +169,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | Verilator -Wall and slang on each shipped build, every waiver with a reason | clean | clean on the default build (one Verilator waiver and one slang flag, each with its reason) and on all 15 sweep builds | `make lint`, `make sweep` |
 | latches, combinational loops, undriven and multiply driven nets | none | none on the default build and on all 15 sweep builds | `make elab`, `make sweep` |
 | N_MODULES 1 to 3 and N_LANES 4 to 8 | every build passes | 15 of 15 (table under Parameter sweep) | `make sweep` |
-| CI run time on a clean clone | half an hour | 25.9 min on the 8-core machine with `JOBS=8` beside a layout, a synthesis and both sweeps at low priority, 152 CPU minutes, so about an hour and a quarter on two cores (`weakness:ci-two-cores`) | `.ci/run` (`make ci`) |
+| CI run time on a clean clone | half an hour | 25.9 min on the 8-core machine with `JOBS=8` beside layouts, a synthesis and both sweeps at low priority, 152 CPU minutes, so about an hour and a quarter on two cores (`weakness:ci-two-cores`) | `.ci/run` (`make ci`) |
 | setup slack at 2778 ps, slow corner (WC) | >= 0 | +320.2 ps, 0 failing endpoints, worst from the strobe port register through the timer's phase multiplexer into the formatter's lane registers and the allocator's DRR registers in u_sched; +519.5 ps from the inputs | `make synth` |
 | hold slack at the fast corner (BC), before clock-tree synthesis | >= 0 | +16.7 ps | `make synth` |
 | triplicated registers that keep their three copies | all | 284 of 284 (11,743 flops per copy) | `make synth` |
