@@ -76,12 +76,11 @@ The release passed:
 - `make synth` of each block on this RTL, with setup met at WC before placement and every triplicated register keeping its three copies, and hold met at BC for the concentrator
 - the gate-level checks of both netlists: reset from X with every control output known, the concentrator's `topn` case with its flops started at 0 or 1, and the event buffer's `l1a_flood` case with its flops started at 0 or 1 and at X
 - `make sweep` and `make sweep BLOCK=evb` on this RTL, with all 15 and all 12 builds
-- `make pnr` for 18 units and slices, each with every net routed, no router DRC violation and no negative setup or hold slack at WC and BC. Those whose RTL changed in this release (sched_ring, cfg_apb, cfg_swap and evb_cfg) were laid out on it, and the others' RTL is unchanged since their runs (tables under Layout and Event buffer layout).
+- `make pnr` for 19 units and slices, each with every net routed, no router DRC violation and no negative setup or hold slack at WC and BC. Those whose RTL changed in this release (sched_ring, cfg_apb, cfg_swap and evb_cfg) were laid out on it, evb_pack, which had no result in release 1.1, was laid out on it too, and the others' RTL is unchanged since their runs (tables under Layout and Event buffer layout).
 
 The release did not pass:
 
 - a layout of either whole block. Each is past what this machine can route, and so are the concentrator's dense, sched and cfg units even at their smallest sizes, so they are laid out as units and slices, and some logic is in no layout (`weakness:pnr-slices`, `target:evb-layout`).
-- `make pnr` for the event buffer's copy (evb_pack), which has no result (`target:pnr-evb-pack`)
 - the concentrator's `topn` case on the synthesized netlist with every flop started at X, because a three-valued simulation cannot resolve one BX bit that resets for either value of its voted copy (`gate:case_topn_x`). No routed netlist has been simulated.
 - hold at BC before clock-tree synthesis in `make synth BLOCK=evb` on the store macro data pins, which the flow's hold repair closes in the layout of the store
 - two scheduler proofs, sched_region and sched_words, which are complete with four descriptor slots but bounded at 27 and 36 cycles with sixteen, the size of the design (`weakness:bounded-proofs`)
@@ -341,7 +340,7 @@ Each figure was measured by the make target in its row on the default build (N_M
 | setup slack at 2778 ps at WC, before placement | >= 0 | +649.6 ps, 0 failing endpoints, worst from `i_mod_data` into the input unit's capture registers | `make synth BLOCK=evb` |
 | hold slack at BC, before clock-tree synthesis | >= 0 after layout | -20.9 ps on 320 endpoints, all of them data pins of the store macros driven straight from the copy's store port flops; closed in the layout of the store (+7.8 ps at BC in evb_store_readout under Layout) | `make synth BLOCK=evb`, `make pnr UNIT=evb_store_readout` |
 | synthesized netlist in Icarus with the ASAP7 cell models and behavioural models of the RAM macros: reset from X with every control output known and `o_ro_data` at zero, and one top-level case against the model | pass | gate:evb_reset_held and gate:evb_reset_random pass; gate:evb_case_l1a_flood passes with the flops started at 0 or 1 and gate:evb_case_l1a_flood_x with them at X, each with 47 packets equal word for word, every CRC checked, and 28 APB results and completion cycles | `make gate BLOCK=evb` |
-| layout of the whole block with its macros at 360 MHz, every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | the whole block is past what this machine can route, so four units are laid out at N_MODULES 1 and EVENTS 4 (`target:evb-layout`): evb_ring and evb_store_readout pass with all five macros, evb_cfg passes, and evb_pack has no result yet (`target:pnr-evb-pack`); table under Event buffer layout | `make pnr UNIT=name` |
+| layout of the whole block with its macros at 360 MHz, every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | pass | the whole block is past what this machine can route, so four units are laid out at N_MODULES 1 and EVENTS 4 (`target:evb-layout`): evb_ring and evb_store_readout pass with all five macros, and evb_pack and evb_cfg pass; table under Event buffer layout | `make pnr UNIT=name` |
 
 `make synth BLOCK=evb` was last run on commit 04c3b41, whose RTL is the RTL of the event buffer on main (18 min for the target beside three layouts and test runs): 137,181 cells, 25,840 flops, 11 macros and 56,330 um2, with 165 of 165 triplicated registers keeping their three copies.
 The closure changes took it down from the 168,360 cells, 31,644 flops, 19 macros and 89,053 um2 of the run on commit 6030f48, before them. The store went from ten fakeram7_2048x39 macros (33,941 um2 for u_store) to two fakeram7_256x256 (5,910 um2), and the copy's one shared zero-suppression pipeline took u_pack from 92,932 cells and 16,852 flops to 61,784 cells and 11,048 flops.
@@ -400,13 +399,13 @@ The hold repair keeps 30 ps to spare in these runs (HOLD_SLACK_MARGIN in syn/con
 | evb_ring | vae_evb_ring, N_MODULES 1, its three fakeram7_2048x39, utilization 25% | b5ae86e | 6,004 / 11,587 | 11,466.5 | 26.0% | +5.2 / +1,042.7 | +83.2 / +10.9 | 0 | 0 | 5,181 | 2 h 02 min from clock-tree synthesis | pass |
 | evb_store_readout | vae_evb_store_readout (syn/vae_evb_store_readout.sv), EVENTS 4, the store with its two fakeram7_256x256 beside the readout | b834038 | 11,781 / 15,516 | 7,364.2 | 41.8% | +280.1 / +737.7 | +81.7 / +7.8 | 0 | 0 | 3,861 | 1 h 20 min | pass |
 | evb_cfg | vae_evb_cfg, N_MODULES 1, EVENTS 4 | 9c742d4 | 13,219 / 14,066 | 2,245.2 | 42.8% | +275.9 / +665.6 | +91.6 / +34.4 | 0 | 0 | 797 | 48 min with four threads beside two layouts, two syntheses and test runs, 6.1 GB peak in detailed routing | pass |
-| evb_pack | vae_evb_pack, N_MODULES 1 | e13febe | 38,311 / no result | | | | | | | 14,594 in clock-tree synthesis | over 1 h 45 min, in detailed routing at the end of the session | no result |
+| evb_pack | vae_evb_pack, N_MODULES 1 | 0166c62 | 38,311 / 52,187 | 7,021.4 | 48.4% | +528.0 / +1,297.8 | +76.1 / +24.4 | 0 | 0 | 14,653 | 1 h 07 min with eight threads, 17.5 GB peak in detailed routing | pass |
 
-The ring's RTL is unchanged since commit b5ae86e, apart from its RAM wrapper, which now reaches the same fakeram7_2048x39 through one more level of generate hierarchy. The RTL of the other three units is that of the event buffer on main, evb_cfg's with the PSLVERR change of release 1.2.
+The ring's RTL is unchanged since commit b5ae86e, apart from its RAM wrapper, which now reaches the same fakeram7_2048x39 through one more level of generate hierarchy. The RTL of the other three units is that of the event buffer on main, evb_cfg's with the PSLVERR change of release 1.2, and evb_pack and evb_cfg were laid out on it.
 The first evb_ring run, without the hold margin, routed with 0 unrouted nets and 0 DRC violations and met setup (+178.5 ps at WC, +1,119.5 at BC), but missed hold at BC by -15.0 ps on an input path from `i_row` into a macro data pin, after the repair before routing had met it. The second run went on from its placement with the margin and passes. Its worst setup path, from the input `i_crossing` to a macro address pin, meets WC by only +5.2 ps, so the ring's port budget from the timer is where a whole-block layout would be tight.
 evb_store_readout ran before the margin was set and passed in its first start. Its 320 store macro data pins, which miss hold by -20.9 ps before clock-tree synthesis in `make synth BLOCK=evb`, meet it after the flow's hold repair. In this unit they are fed from its input ports through the SECDED encoders, where the block feeds them from the copy's store port flops.
 evb_cfg passed in its first start on the RTL of release 1.2, and its detailed routing went from 3,014 violations after the first iteration to none. Its earlier run, on commit 1724a55, was still in detailed routing when that session ended.
-evb_pack was started on commit e13febe beside the other runs, the gate-level checks, the sweep and a CI run, with four threads, and was still running when that session ended, so it has no result (`target:pnr-evb-pack`). It met setup after clock-tree synthesis (+704.1 ps at WC) with 14,594 hold buffers and had begun detailed routing. Its RTL is unchanged since.
+evb_pack passed in its second start, on the RTL of release 1.2, whose copy is that of commit e13febe, with the machine otherwise idle. Its detailed routing went from 17,056 violations after the first iteration to none. The first start, on commit e13febe beside four other runs with four threads, was still in detailed routing when that session ended.
 
 ## Known issues
 
