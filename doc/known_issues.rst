@@ -34,7 +34,7 @@ Weaknesses
 Event buffer
 ------------
 
-- ``target:evb-layout``: the plan asks for a layout of the whole event buffer with its macros at 360 MHz at WC and BC. The whole block is past what this machine can route at its default size (136,035 cells in ``make synth BLOCK=evb``) and still at its smallest, N_MODULES 1 and EVENTS 4 (78,790 cells in the flow's synthesis step on commit 2b59a10, where the copy alone is 41,027). It is therefore laid out as four units from the same config and SDC (``make pnr UNIT=evb_ring``, ``evb_store_readout``, ``evb_pack`` and ``evb_cfg``), which between them hold every macro and the large logic, and the README's Layout table gives each run. The input unit (3,765 cells at that size), the trigger (1,934), the timer (829) and the top level are in no layout, and a path from one unit into another is timed only against the port budgets of the SDC on each side.
+- ``target:evb-layout``: the plan asks for a layout of the whole event buffer with its macros at 360 MHz at WC and BC. The whole block is past what this machine can route at its default size (137,181 cells in ``make synth BLOCK=evb``) and still at its smallest, N_MODULES 1 and EVENTS 4 (78,790 cells in the flow's synthesis step on commit 2b59a10, where the copy alone is 41,027). It is therefore laid out as four units from the same config and SDC (``make pnr UNIT=evb_ring``, ``evb_store_readout``, ``evb_pack`` and ``evb_cfg``), which between them hold every macro and the large logic, and the README's Layout table gives each run. The input unit (3,765 cells at that size), the trigger (1,934), the timer (829) and the top level are in no layout, and a path from one unit into another is timed only against the port budgets of the SDC on each side.
 - ``weakness:evb-unit-models``: the unit testbenches of the event buffer (ring with input and timer, trigger, copy, store with readout, registers) each check their unit against a model written by the author of that unit's RTL, so they are not independent of its reading of the specification. The copy's model is a separate Python packer, and it agrees with the top-level reference model on every packet of a one-off comparison (not in the suite). The top-level reference model and testbench were written from the specification and the ports only, and every top-level case passes against them.
 - ``weakness:evb-copy-spacing``: the copy's one zero-suppression pipeline, its reuse of the previous copy's threshold slot for a start less than nine cycles after it, and its row writer reading the body register in place rely on the spacing of copy starts that the trigger, the ring and the timer give (a copy that reads the ring has no other start in the eight cycles after its first boundary, and relocks are at least 19 cycles apart). Assertions in vae_evb_pack check these rules in every simulation, and the review of the closure changes worked them through by hand, but no proof covers them.
 - ``weakness:evb-gate``: the gate-level checks of the event buffer (``make gate BLOCK=evb``) simulate the synthesized netlist without delays, and the RAM macros with the project's behavioural models of fakeram7_2048x39 and fakeram7_256x256 (dv/gate/vae_gate_ram.sv), because the PDK's Verilog views write the OR of the new word and the old one. The model follows the macro's pins and the read timing of the RAM wrapper, so a way in which the real macro differs from both is not found. After a cycle without a read it gives random data, as the RTL model does, where the PDK's view gives X without ``ce_in`` and the old word in a write cycle. On the netlist only ``l1a_flood`` runs in ``make gate``, once with the flops started at 0 or 1 and once at X. ``relock_cuts`` and ``irq_apply_edges`` were run by hand only on the netlist of commit 6030f48, which had the store of ten macros and the copy with three pipelines, and ``packet_sizes`` and ``reset_mid_packet`` on the netlist before the ring's cut mark. The upset and RAM fault cases cannot run on a netlist, because they need the hooks of the RTL testbench. No routed netlist has been simulated.

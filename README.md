@@ -76,7 +76,7 @@ The release passed:
 - `make synth` of each block on this RTL, with setup met at WC before placement and every triplicated register keeping its three copies, and hold met at BC for the concentrator
 - the gate-level checks of both netlists: reset from X with every control output known, the concentrator's `topn` case with its flops started at 0 or 1, and the event buffer's `l1a_flood` case with its flops started at 0 or 1 and at X
 - `make sweep` and `make sweep BLOCK=evb` on this RTL, with all 15 and all 12 builds
-- `make pnr` for 19 units and slices, each with every net routed, no router DRC violation and no negative setup or hold slack at WC and BC. Those whose RTL changed in this release (sched_ring, cfg_apb, cfg_swap and evb_cfg) were laid out on it, evb_pack, which had no result in release 1.1, was laid out on it too, and the others' RTL is unchanged since their runs (tables under Layout and Event buffer layout).
+- `make pnr` for 19 units and slices, each with every net routed, no router DRC violation and no negative setup or hold slack at WC and BC. Those whose RTL changed in this release (sched_ring, cfg_apb, cfg_swap and evb_cfg) and evb_pack, which had no result in release 1.1, were laid out on it. The others' RTL is unchanged since their runs (tables under Layout and Event buffer layout).
 
 The release did not pass:
 
